@@ -86,12 +86,13 @@ package cedar_pkg;
   localparam int unsigned SAMPLE_W = 14;
   localparam logic [SAMPLE_W-1:0] SAMPLE_FULL_SCALE = 14'h3FFF;
   localparam int unsigned TS_W = 48;
-  localparam int unsigned FRAC_W = 10;  // fractional bits of baseline and filter states
-  localparam int unsigned BASELINE_W = SAMPLE_W + FRAC_W;  // unsigned Q14.10
+  localparam int unsigned FRAC_W = 12;  // fractional bits of baseline and filter states
+  localparam int unsigned BASELINE_W = SAMPLE_W + FRAC_W;  // unsigned Q14.12
   localparam int unsigned DIFF_W = SAMPLE_W + 1;  // signed baseline-corrected difference
-  localparam int unsigned FILT_W = DIFF_W + FRAC_W;  // signed Q15.10 filter value
+  localparam int unsigned FILT_W = DIFF_W + FRAC_W;  // signed Q15.12 filter value
   localparam int unsigned COEF_W = 16;  // k, unsigned Q0.16
-  localparam int unsigned PEAK_W = SAMPLE_W + FRAC_W;  // unsigned Q14.10
+  localparam int unsigned PEAK_FRAC_W = 10;
+  localparam int unsigned PEAK_W = SAMPLE_W + PEAK_FRAC_W;  // unsigned Q14.10, rounded
   localparam int unsigned SHIFT_W = 4;
   localparam int unsigned HOLDOFF_W = 8;
 
@@ -256,8 +257,8 @@ package cedar_pkg;
   localparam int unsigned SPI_READ_BIT = 15;  // bit 7 of the instruction byte
   localparam int unsigned SYNC_STAGES = 2;
 
-  // Pipeline depth of the channel datapath: input register, then four stages of four cycles.
+  // Upper bound, in cycles, from a sample on a datapath input to its record on the output.
   localparam int unsigned STAGE_CYCLES = 4;
-  localparam int unsigned DP_LATENCY = 1 + 4 * STAGE_CYCLES;
+  localparam int unsigned DP_LATENCY = 24;
 
 endpackage

@@ -1,0 +1,108 @@
+# cedar-daq: lint, simulation tests and elaboration checks of the design.
+# TOP names the module that lint and elab check (default: the block's top); PARAMS takes
+# NAME=VALUE parameter overrides for it. TESTS and BENCH narrow `make test`.
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+
+TOP ?= cedar_daq
+PARAMS ?=
+TESTS ?=
+BENCH ?=
+PYTHON ?= python3
+TOP_FILE ?= rtl/$(TOP).sv
+
+NPROC := $(shell nproc 2>/dev/null || echo 2)
+SYNTH_F := rtl/synth.f
+SIM_F := rtl/sim.f
+# Elaboration reads the synthesis list plus a port-only black box of the RAM macro, never the
+# simulation model: the layout flow likewise takes the macro from its Liberty view.
+MACRO_BB := rtl/macros/fakeregfile_128x64_bb.sv
+# Project-wide Verilator waivers, each with its reason inside the file.
+VERILATOR_WAIVERS := rtl/lint/verilator.vlt
+# slang adds its own checks to Verilator's; unused signals are left to Verilator -Wall, which
+# also sees partly unused vectors.
+SLANG_FLAGS := -q --error-limit=0 -Wextra -Werror
+FORMAT_FILES = $(shell find rtl tb \( -name '*.sv' -o -name '*.svh' \) | sort)
+
+# Simulation build of a bench. Warnings stay visible in the build log but do not stop a
+# testbench build (the RTL gets -Wall under lint); an elaboration-time $error does.
+SIM_FLAGS := --binary --timing --assert -Wno-fatal -Werror-USERERROR -Werror-USERFATAL \
+	--x-initial unique --x-assign unique --timescale 1ns/1ps -CFLAGS -O1 -j $(NPROC)
+
+# Built simulations must not be tuned to the build host.
+ifneq ($(findstring -march=native,$(CFLAGS) $(CXXFLAGS) $(CPPFLAGS)),)
+$(error -march=native found in CFLAGS/CXXFLAGS/CPPFLAGS; remove it)
+endif
+
+YOSYS_LATCHES := t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$_DLATCH_* t:$$_DLATCHSR_*
+ELAB_SCRIPT = read_slang --ignore-assertions -f $(SYNTH_F) $(MACRO_BB) --top $(TOP) \
+	$(foreach param,$(PARAMS),-G $(param)); \
+	hierarchy -check -top $(TOP); proc; flatten; \
+	select -assert-none $(YOSYS_LATCHES); check -assert
+
+need = command -v $(1) >/dev/null || { echo "error: $(1) not found on PATH" >&2; exit 1; }
+
+.PHONY: help lint test elab venv clean check-top FORCE
+
+help:
+	@echo "make lint test elab   lint, simulation tests and elaboration (what CI runs)"
+	@echo "make venv             Python environment for the py tests (build/venv)"
+	@echo "make clean            remove build/"
+	@echo "TOP=<module> PARAMS='NAME=VALUE ...' TESTS='<test> ...' BENCH='<bench> ...'"
+
+check-top:
+	@test -f $(TOP_FILE) || { echo "error: top module '$(TOP)' has no file $(TOP_FILE);" \
+		"lint and elab cannot run (set TOP=<module> to check another module)" >&2; exit 1; }
+
+lint: check-top
+	@$(call need,verilator)
+	@$(call need,slang)
+	@$(call need,verible-verilog-format)
+	verilator --lint-only -Wall $(VERILATOR_WAIVERS) --top-module $(TOP) \
+		$(addprefix -G,$(PARAMS)) -f $(SIM_F)
+	slang $(SLANG_FLAGS) --top $(TOP) $(foreach param,$(PARAMS),-G $(param)) -f $(SIM_F)
+	@status=0; for file in $(FORMAT_FILES); do \
+		verible-verilog-format --verify "$$file" >/dev/null || status=1; \
+	done; [[ $$status == 0 ]] || echo "format: run verible-verilog-format --inplace on the files above" >&2; \
+	exit $$status
+	@echo "lint: $(TOP) clean"
+
+elab: check-top
+	@$(call need,yosys)
+	@yosys -p 'help read_slang' >/dev/null 2>&1 || { echo "error: yosys lacks read_slang" >&2; exit 1; }
+	@mkdir -p build/elab
+	@yosys -q -l build/elab/$(TOP).log -p '$(ELAB_SCRIPT)' >/dev/null 2>&1 || \
+		{ grep -E 'Warning|ERROR|error:' build/elab/$(TOP).log >&2; \
+		  echo "elab: $(TOP) FAILED (log build/elab/$(TOP).log)" >&2; exit 1; }
+	@echo "elab: $(TOP) has no latch, combinational loop, undriven or multiply driven net"
+
+test:
+	@$(call need,verilator)
+	@TESTS='$(TESTS)' BENCH='$(BENCH)' scripts/run_tests.sh
+
+# sim-build-<bench>: tb/<bench>/files.f with top tb_<bench>, into build/sim/<bench>/.
+# Verilator skips the rebuild when no source changed; a failed build removes the old binary
+# so that it is never run stale.
+sim-build-%: FORCE
+	@$(call need,verilator)
+	@mkdir -p build/sim/$*
+	@verilator $(SIM_FLAGS) --top-module tb_$* -f tb/$*/files.f --Mdir build/sim/$* \
+		-o Vtb_$* >build/sim/$*/build.log 2>&1 || { rm -f build/sim/$*/Vtb_$*; \
+		echo "build of bench $* FAILED (log build/sim/$*/build.log):" >&2; \
+		grep -E '%Error' build/sim/$*/build.log | head -20 >&2; exit 1; }
+
+venv: build/venv/.installed
+
+build/venv/.installed: scripts/requirements.txt
+	@$(call need,$(PYTHON))
+	test -x build/venv/bin/python || $(PYTHON) -m venv build/venv
+	PIP_CACHE_DIR=$(CURDIR)/build/pip-cache build/venv/bin/python -m pip install -q \
+		-r scripts/requirements.txt
+	touch $@
+
+clean:
+	rm -rf build
+
+FORCE:

@@ -191,4 +191,7 @@ Wrappers
    ``fakeregfile_128x64`` macros (128 x 64 bits, 1R1W), banked by depth, with the bank select
    registered so that the output multiplexer follows the macros. The repository carries a
    simulation model of the macro with its real port list, used only in the simulation file
-   list; it starts with random contents.
+   list; it starts with random contents (X on an unwritten word where the simulator has X).
+   Contents are not reset; reset clears only the registered bank select. ``rd_data_o`` is
+   undefined after a cycle without a read. An address at or above ``DEPTH`` is an assertion
+   failure.

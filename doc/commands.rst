@@ -68,13 +68,17 @@ after the range check on the whole word, rw is bit 15 with 1 = read).
   ``bank_applied`` report and replies with the switching sample's timestamp.
 * **run** is refused with ``ST_REFUSED_BUSY`` while streaming. Otherwise it raises ``run``
   and replies, after the next capture edge has latched it, with that period's timestamp.
-  Run while running replies the same way (the timestamp of the next period).
+  Run while running replies the same way, with the timestamp of the first period whose capture
+  edge comes after the command is decoded.
 * **stop** lowers ``run``; after the next capture edge (the first stopped period) it waits
-  ``DP_LATENCY`` cycles for the datapaths to drain, then for the record merge to be empty,
+  ``DP_LATENCY`` cycles for the datapaths to drain and one sample period more for the record
+  merge's registered input, then for the record merge to be empty,
   then asks the block writer to flush, waits for ``flush_done``, and replies with the first
   stopped period's timestamp. Stop while streaming ends the stream after the block in
   progress. Stop while idle replies at once in the same way.
-* **status** replies with the counters below.
+* **status** replies with the counters below: one snapshot of all counters, taken after the
+  command word is read and before the reply is written; the two words of the 48-bit sample
+  count come from the same cycle.
 
 Status counters
 ---------------

@@ -40,24 +40,32 @@ Baseline tracker (``cedar_baseline``)
 -------------------------------------
 
 The inputs are DC-coupled, so the tracker runs from reset, whether or not the chip is
-running. Per channel it holds ``b`` (Q14.12), a *seeded* bit and an 8-bit hold-off counter,
-all reset to zero. Channel configuration fields used: ``shift`` S (0..15), ``guard`` G,
-``holdoff`` H, ``negative`` P. For each sample ``x`` of the channel:
+running. Per channel it holds ``b`` (Q14.12), a *seeded* bit, an 8-bit hold-off counter and
+a 16-bit count ``over`` of consecutive samples beyond the guard, all reset to zero. Channel
+configuration fields used: ``shift`` S (0..15), ``guard`` G, ``holdoff`` H, ``negative`` P;
+from the configuration struct, ``long_pulse_limit`` L. For each sample ``x`` of the channel:
 
 .. code-block:: text
 
    b_use  = seeded ? b : x << 12          -- the first sample after reset seeds
    dev    = x - (b_use >> 12)             -- signed 15 bit, the integer part of b
    diff   = (x << 12) - b_use             -- signed 27 bit
-   if !seeded:             b' = x << 12;  hold' = 0
-   elif |dev| > G:         b' = b_use;    hold' = H     -- pulse: freeze
-   elif hold > 0:          b' = b_use;    hold' = hold - 1
-   else:                   b' = b_use + (diff >>> S);   hold' = 0
+   if !seeded:                    b' = x << 12;  hold' = 0;        over' = 0
+   elif |dev| > G and over+1 == L: b' = x << 12;  hold' = 0;        over' = 0  -- re-seed
+   elif |dev| > G:                b' = b_use;    hold' = H;        over' = over + 1  -- freeze
+   elif hold > 0:                 b' = b_use;    hold' = hold - 1; over' = 0
+   else:                          b' = b_use + (diff >>> S);        hold' = 0; over' = 0
    seeded' = 1
    d = P ? -dev : dev, then clamped to [-16383, 16383]
 
 ``d`` is the stage output for this sample. ``b'`` always lies between ``b_use`` and ``x<<12``,
 so it never leaves its range. A shift of 0 makes ``b`` follow ``x`` at once.
+
+The re-seed keeps a DC-coupled channel alive after an offset step larger than the guard (or
+after a reset that seeded the tracker inside a pulse): the step is frozen out like a pulse
+for ``L`` samples, so the peak detector sees one long pulse (one record with the long-pulse
+flag, if the channel is running and enabled), and then the tracker takes the new level from
+the L-th deviating sample on. ``d`` of that sample is still taken from the old ``b_use``.
 
 Four-cycle split (suggested): subtract; compare and barrel shift; add; select and register.
 

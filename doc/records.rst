@@ -47,13 +47,14 @@ Every drop adds one to the status counter *records dropped* (saturating, 32 bits
 since the last record accepted into staging are also counted in ``pending_gap`` (16-bit,
 saturating). The next record accepted into staging after one or more drops carries the gap
 flag (record flags bit 2), and its ``pending_gap`` value is pushed into the *gap FIFO* (8
-entries of 16 bits); ``pending_gap`` restarts from zero. If the gap FIFO is full, that record
-is dropped as well (and counted), so the gap FIFO never overflows. The block writer pops one
-gap-FIFO entry for every gap-flagged record it takes from staging and adds it to the block's
-drop count. So a block's header carries exactly the records dropped before its records and
-after the previous block's, as seen at the two drop points in the order they happened; with
-staging-full drops (the case of a withheld grant) that is also the stream order. The
-datapath never waits on the merge.
+entries of 16 bits); ``pending_gap`` restarts from zero; a drop in the cycle in which a
+record is accepted counts towards the next accepted record. If the gap FIFO is full, that
+record is dropped as well (and counted), so the gap FIFO never overflows. The block writer
+pops one gap-FIFO entry for every gap-flagged record it takes from staging and adds it to
+the block's drop count. So a block's header carries exactly the records dropped before its
+records and after the previous block's, as seen at the two drop points in the order they
+happened; with staging-full drops (the case of a withheld grant) that is also the stream
+order. The datapath never waits on the merge.
 
 Interface: ``dp_rec_valid_i[NDP]``, ``dp_rec_i[NDP]`` (``record_t``), ``slot_i`` (the common
 ``out_slot_o``), ``tick_i``; to staging ``stg_wr_valid_o``, ``stg_wr_data_o``, ``stg_full_i``;
@@ -165,10 +166,11 @@ nothing.
 
 Stream blocks (opcode 0x02): the payload is 1016 words of a 32-bit counter that starts at 0
 with each stream command and continues across blocks; header count 1016, flags stream, drop
-count 0, ``T_H`` the timestamp when the block's first word is issued. The writer streams the
-commanded number of blocks (0: until stop). A flush during a stream completes the stream block
-in progress (it is never padded) and ends the stream. Stream blocks use the same ring, slot
-check and exposure.
+count 0, ``T_H`` the timestamp in the cycle the writer places the block's first payload word
+into its request register (the cycle before the word is on the port). The writer streams the
+commanded number of blocks (0: until stop). A flush during a stream completes the stream
+block in progress (it is never padded) and ends the stream. Stream blocks use the same ring,
+slot check and exposure.
 
 Block writer (``cedar_block_writer``)
 -------------------------------------

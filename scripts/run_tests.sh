@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Runs the tests of tb/tests.list: builds each bench once, runs the selected tests in parallel,
+# Runs the tests of every tb/<bench>/tests.list: builds each bench once, runs the selected tests in parallel,
 # prints one line per test and closes with "N passed, N failed". TESTS and BENCH (names,
 # space-separated) narrow the selection; TEST_TIMEOUT is the limit per test in seconds.
 set -uo pipefail
@@ -9,31 +9,32 @@ jobs=$(nproc 2>/dev/null || echo 2)
 
 die() { echo "run_tests: $*" >&2; exit 2; }
 for tool in make timeout xargs; do command -v "$tool" >/dev/null || die "$tool not found on PATH"; done
-[[ -f tb/tests.list ]] || die "tb/tests.list not found"
+shopt -s nullglob
+lists=(tb/*/tests.list)
+[[ ${#lists[@]} -gt 0 ]] || die "no tb/<bench>/tests.list found"
 
-# Selection. A line: [xfail] sim <name> <bench> <seed> [plusargs...] | [xfail] py <name> <script> [args...]
+# Selection, from every bench's list. A line:
+#   [xfail] sim <name> <bench> <seed> [plusargs...] | [xfail] py <name> <script> [args...]
 selected=() names=" " benches=" "
-lineno=0
-while IFS= read -r line || [[ -n $line ]]; do
-  lineno=$((lineno + 1))
+while IFS=$'\t' read -r list lineno line; do
   read -ra words <<<"$line"
   [[ ${#words[@]} == 0 || ${words[0]} == \#* ]] && continue
   [[ ${words[0]} == xfail ]] && words=("${words[@]:1}")
   case "${words[0]:-}" in
-    sim) [[ ${#words[@]} -ge 4 && ${words[3]} =~ ^[0-9]+$ ]] || die "tb/tests.list:$lineno: malformed sim line" ;;
-    py) [[ ${#words[@]} -ge 3 ]] || die "tb/tests.list:$lineno: malformed py line" ;;
-    *) die "tb/tests.list:$lineno: unknown kind '${words[0]:-}'" ;;
+    sim) [[ ${#words[@]} -ge 4 && ${words[3]} =~ ^[0-9]+$ ]] || die "$list:$lineno: malformed sim line" ;;
+    py) [[ ${#words[@]} -ge 3 ]] || die "$list:$lineno: malformed py line" ;;
+    *) die "$list:$lineno: unknown kind '${words[0]:-}'" ;;
   esac
   name=${words[1]} bench=""
   [[ ${words[0]} == sim ]] && bench=${words[2]}
-  [[ $names == *" $name "* ]] && die "tb/tests.list:$lineno: duplicate test name $name"
+  [[ $names == *" $name "* ]] && die "$list:$lineno: duplicate test name $name"
   names+="$name " benches+="$bench "
   [[ -n ${TESTS:-} && " $TESTS " != *" $name "* ]] && continue
   [[ -n ${BENCH:-} && " $BENCH " != *" $bench "* ]] && continue
   selected+=("$line")
-done <tb/tests.list
-for name in ${TESTS:-}; do [[ $names == *" $name "* ]] || die "no test named $name in tb/tests.list"; done
-for bench in ${BENCH:-}; do [[ $benches == *" $bench "* ]] || die "no bench named $bench in tb/tests.list"; done
+done < <(awk -v OFS='\t' '{ print FILENAME, FNR, $0 }' "${lists[@]}")
+for name in ${TESTS:-}; do [[ $names == *" $name "* ]] || die "no test named $name in tb/*/tests.list"; done
+for bench in ${BENCH:-}; do [[ $benches == *" $bench "* ]] || die "no bench named $bench in tb/*/tests.list"; done
 [[ ${#selected[@]} -gt 0 ]] || die "no test selected"
 
 # Build each bench of the selection once, in parallel.

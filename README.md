@@ -24,7 +24,7 @@ make lint test elab     # the checks CI runs
 - `make lint`: `verilator --lint-only -Wall` and `slang` (warnings are errors) over
   `rtl/sim.f` with top `cedar_daq`, then `verible-verilog-format --verify` on every `.sv` and
   `.svh` file under `rtl/` and `tb/`.
-- `make test`: builds each bench named in `tb/tests.list` once (into `build/sim/<bench>/`),
+- `make test`: builds each bench named in the `tb/<bench>/tests.list` files once (into `build/sim/<bench>/`),
   runs every test with a 300 s limit, writes logs to `build/sim/logs/<test>.log`, prints one
   line per test and closes with `N passed, N failed`. `make test BENCH=ram` or
   `make test TESTS="ram_sweep sync_directed"` runs a subset.
@@ -34,7 +34,7 @@ make lint test elab     # the checks CI runs
 - `TOP=<module>` (with `PARAMS="NAME=VALUE ..."`) points lint and elab at one module, for
   example `make elab TOP=cedar_ram_1r1w PARAMS="DEPTH=384 WIDTH=40"`.
 
-Test list format (`tb/tests.list`), one test a line, `#` starts a comment line:
+Test list format (`tb/<bench>/tests.list`, one per bench), one test a line, `#` starts a comment line:
 
 ```
 [xfail] sim <name> <bench> <seed> [plusargs...]
@@ -54,7 +54,7 @@ it is reported on its own line and not counted as failed.
 | `rtl/sim/` | simulation model of the ASAP7 `fakeregfile_128x64` macro |
 | `rtl/macros/` | port-only black box of the macro for elaboration |
 | `rtl/lint/` | project-wide Verilator waivers |
-| `tb/` | one folder per bench (`tb_<bench>`, `files.f`), shared classes in `tb/common/`, `tests.list` |
+| `tb/` | one folder per bench (`tb_<bench>`, `files.f`), shared classes in `tb/common/`, `tests.list` per bench|
 | `model/` | C reference model and its DPI-C glue |
 | `scripts/` | test runner, Python requirements |
 

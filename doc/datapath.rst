@@ -19,7 +19,9 @@ joined feed-forward, so slot alignment holds end to end. The latency from the da
 to the record output is fixed by the design and at most ``DP_LATENCY`` cycles.
 
 Every sample carries with it, through the whole datapath: slot, valid, timestamp, run flag,
-over-range flag, and an *apply* marker used for coefficient switching (below).
+over-range flag, and an *apply* marker used for coefficient switching (below). The four
+samples of a set share one timestamp, so the datapath keeps it once per set rather than once
+per pipeline cycle.
 
 Formats
 -------

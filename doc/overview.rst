@@ -171,7 +171,8 @@ and the latched value travels with every sample of that set: a *running period* 
 capture edge saw ``run`` high. Records are emitted only for samples of running periods
 (see :doc:`datapath`). The capture unit reports each capture edge, with its timestamp and
 latched run flag, to the command controller, which uses it to report when run and stop took
-effect.
+effect. The report is a one-cycle pulse in the cycle after the capture edge, the cycle in
+which slot 0 of the set is on the datapath inputs.
 
 Wrappers
 --------

@@ -1,0 +1,1148 @@
+// writer_env: record sources per datapath, the expected record stream in emission order,
+// drop attribution at the two drop points, block checks against the C block packer model,
+// and the writer tests.
+
+// One record as a datapath emitted it.
+typedef struct {
+  logic [31:0]     word0;
+  logic [31:0]     word1;
+  longint unsigned ts_full;
+  longint unsigned arrival;  // cycle in which the merge saw it
+  int unsigned     key;      // datapath * 4 + slot: the channel
+} wr_rec_t;
+
+// One record accepted into staging, as written there.
+typedef struct {
+  logic [31:0]     word0;
+  logic [31:0]     word1;
+  longint unsigned ts_full;
+  longint unsigned accept;       // cycle of the staging write
+  longint unsigned prev_accept;  // cycle of the staging write before it
+  int unsigned     skipped;      // emitted records missing just before it, in stream order
+} wr_staged_t;
+
+typedef class writer_env;
+
+class writer_checker extends cedar_block_checker;
+  protected writer_env env;
+
+  function new(writer_env owner);
+    env = owner;
+  endfunction
+
+  virtual function void check_block(cedar_block blk);
+    env.check_block(blk);
+  endfunction
+endclass
+
+class writer_env;
+  localparam int unsigned NDP = WRITER_NDP;
+  localparam cfg_t CFG = WRITER_CFG;
+  localparam int unsigned SLOTS = SLOTS_PER_DP;
+  localparam logic [31:0] GAP_BIT = 32'h1 << (24 + FLAG_GAP);
+  localparam int unsigned BLOCK_CYCLES = BLOCK_WORDS + 1;  // payload, header, producer index
+  localparam longint unsigned WATCHDOG_CYCLES = 400_000;
+  // Tolerance, in cycles, on when a flush timeout takes effect (record path latency).
+  localparam longint unsigned TIMEOUT_SLACK = 64;
+  localparam int unsigned POLL_SLACK = 16;
+
+  virtual writer_if #(WRITER_NDP) vif;
+  cedar_sram_model sram;
+  cedar_block_consumer consumer;
+  cedar_mem_master cmd_master;
+  writer_checker block_checker;
+  chandle model;
+
+  // ---- source knobs ----
+  bit sources_on;
+  bit per_slot;  // 1: any slot may carry a record; 0: at most one per datapath and period
+  int unsigned rec_permille;  // chance per datapath and period (or per slot when per_slot)
+  bit [NDP-1:0] dp_mask;
+  int unsigned burst_periods;  // periods left in which the burst datapaths emit in every slot
+  bit [NDP-1:0] burst_mask;
+  int unsigned simul_periods;  // periods left in which every datapath emits in every slot
+  int unsigned ts_lag_max;  // a record's maximum precedes its emission by up to this
+  longint unsigned ts_start;  // timestamp at reset release
+  bit garbage_in_reset;  // random datapath and control inputs while in reset
+  // Drop attribution: 1 where drops happen at the merge FIFOs (counted in time order), 0
+  // where they happen at a full staging buffer (stream order).
+  bit merge_mode;
+  bit check_rate;  // every block must take one word per cycle
+  // Both drop points drop in one burst, so which point dropped a record is unknown: the gap
+  // flags are taken as written to staging, and a block's drop count is checked to be at least
+  // its number of gap-flagged records and, over all blocks, to equal the records missing.
+  bit loose_gaps;
+  // Blocks close by the flush timeout with exactly the records of their window (grant high).
+  bit timeout_exact;
+  int single_dp;  // one record from this datapath in the next cycle (-1: none)
+  // At the next capture edge the time base is set to ts_set_value (a jump).
+  bit ts_set_pending;
+  longint unsigned ts_set_value;
+  bit span_close;  // the open block is to close by the span limit
+  longint unsigned span_pad_cycle;  // first cycle its first pad word was on the port
+
+  // ---- state ----
+  longint unsigned cycle;
+  bit in_reset;
+  int unsigned phase_cur;
+  bit tick_cur;
+  bit strobe_cur;
+  longint unsigned ts_cur;
+  int unsigned serial;
+  int unsigned planned_slot[NDP];
+  bit burst_active;
+  bit simul_active;
+  bit flush_now;
+  bit stream_now;
+  int unsigned stream_count;
+  wr_rec_t period_buf[$];
+  wr_rec_t expected[$];
+  wr_staged_t staged[$];
+  longint unsigned missing_arrival[$];
+  longint unsigned ts_hist[$];
+  longint unsigned hist_base;
+  longint unsigned last_accept;
+  bit flush_pending;
+  longint unsigned flush_req_cycle;
+  int unsigned exposed_pulses;
+  longint unsigned exposed_pulse_cycle;
+  int unsigned irq_run;
+  longint unsigned rng_state;
+
+  // ---- statistics ----
+  longint unsigned emitted;
+  longint unsigned accepted;
+  longint unsigned missing;
+  longint unsigned status_drops;
+  longint unsigned header_drops;
+  int unsigned drop_runs;
+  int unsigned blocks_checked;
+  int unsigned event_blocks;
+  int unsigned stream_blocks;
+  int unsigned padded_blocks;
+  int unsigned timeout_blocks;
+  int unsigned span_blocks;
+  // Event blocks whose first record lies before a wrap of the time base's low half.
+  int unsigned wrap_blocks;
+  int unsigned flush_dones;
+  int unsigned resets_done;
+  int unsigned block_cycles[$];  // first payload grant to producer-index grant, per block
+  int unsigned max_staged;
+
+  function new(virtual writer_if #(WRITER_NDP) writer_vif, virtual cedar_mem_if port_vif,
+               virtual cedar_mem_if cmd_vif, int unsigned seed);
+    vif = writer_vif;
+    rng_state = 64'h6A09_E667_F3BC_C908 ^ {32'h0, seed};
+    sram = new(port_vif, seed * 7 + 3);
+    sram.max_outstanding = int'(CFG.max_reads);
+    consumer = new(sram, CFG.ctrl_base, CFG.ring_base, int'(CFG.ring_blocks), seed * 11 + 5);
+    block_checker = new(this);
+    consumer.block_check = block_checker;
+    cmd_master = new("cmd_master", cmd_vif, sram, seed * 13 + 7);
+    // The command controller's areas: mailbox and reply (its own), and a preset area.
+    cmd_master.set_regions(CFG.mailbox_base, 32, 24'h00_0100, 64);
+    cmd_master.write_pct = 50;
+    cmd_master.req_pct = 5;
+    model = cbm_dpi_new(int'(CFG.ring_blocks), int'(CFG.ring_base), int'(CFG.ctrl_base));
+    sources_on = 1'b0;
+    per_slot = 1'b0;
+    rec_permille = 0;
+    dp_mask = '1;
+    burst_periods = 0;
+    burst_mask = '0;
+    simul_periods = 0;
+    ts_lag_max = 40;
+    ts_start = 0;
+    garbage_in_reset = 1'b0;
+    merge_mode = 1'b0;
+    check_rate = 1'b0;
+    timeout_exact = 1'b0;
+    loose_gaps = 1'b0;
+    single_dp = -1;
+    ts_set_pending = 1'b0;
+    ts_set_value = 0;
+    span_close = 1'b0;
+    span_pad_cycle = 0;
+    cycle = 0;
+    in_reset = 1'b1;
+    serial = 0;
+    hist_base = 1;
+    flush_now = 1'b0;
+    stream_now = 1'b0;
+    stream_count = 0;
+    emitted = 0;
+    accepted = 0;
+    resets_done = 0;
+    flush_dones = 0;
+    blocks_checked = 0;
+    event_blocks = 0;
+    stream_blocks = 0;
+    padded_blocks = 0;
+    timeout_blocks = 0;
+    span_blocks = 0;
+    wrap_blocks = 0;
+    drop_runs = 0;
+    max_staged = 0;
+    clear_state();
+  endfunction
+
+  function int unsigned rand32();
+    rng_state = rng_state ^ (rng_state >> 12);
+    rng_state = rng_state ^ (rng_state << 25);
+    rng_state = rng_state ^ (rng_state >> 27);
+    return 32'((rng_state * 64'h2545_F491_4F6C_DD1D) >> 32);
+  endfunction
+
+  function int unsigned rand_range(int unsigned low, int unsigned high);
+    if (high <= low) return low;
+    return low + rand32() % (high - low + 1);
+  endfunction
+
+  // State lost with a reset of the design.
+  function void clear_state();
+    phase_cur = SLOTS - 1;
+    tick_cur = 1'b0;
+    strobe_cur = 1'b0;
+    ts_cur = ts_start;
+    burst_active = 1'b0;
+    simul_active = 1'b0;
+    period_buf.delete();
+    expected.delete();
+    staged.delete();
+    missing_arrival.delete();
+    last_accept = cycle;
+    flush_pending = 1'b0;
+    exposed_pulses = 0;
+    exposed_pulse_cycle = 0;
+    irq_run = 0;
+    missing = 0;
+    status_drops = 0;
+    header_drops = 0;
+    foreach (planned_slot[dp]) planned_slot[dp] = SLOTS;
+  endfunction
+
+  function longint unsigned ts_at(longint unsigned at_cycle);
+    if (at_cycle < hist_base || at_cycle - hist_base >= ts_hist.size()) return 0;
+    return ts_hist[at_cycle-hist_base];
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Per-cycle driver and monitor
+  // ---------------------------------------------------------------------------------------
+  task start();
+    vif.rst_n <= 1'b0;
+    drive_idle();
+    sram.set_reset(1'b1);
+    cmd_master.set_reset(1'b1);
+    sram.start();
+    consumer.start();
+    cmd_master.start();
+    fork
+      run();
+    join_none
+  endtask
+
+  protected task run();
+    forever begin
+      @(posedge vif.clk_i);
+      step();
+    end
+  endtask
+
+  protected function void drive_idle();
+    for (int dp = 0; dp < NDP; dp++) begin
+      vif.dp_rec_valid[dp] <= garbage_in_reset ? rand32() % 2 == 1 : 1'b0;
+      vif.dp_rec[dp] <= garbage_in_reset ? {rand32(), rand32()} : '0;
+    end
+    vif.tick <= garbage_in_reset ? rand32() % 2 == 1 : 1'b0;
+    vif.slot <= garbage_in_reset ? SLOT_W'(rand32()) : '0;
+    vif.timestamp <= TS_W'(ts_start);
+    vif.strobe <= garbage_in_reset ? rand32() % 2 == 1 : 1'b0;
+    vif.stream_start <= garbage_in_reset ? rand32() % 2 == 1 : 1'b0;
+    vif.stream_blocks <= garbage_in_reset ? rand32() : '0;
+    vif.flush_req <= garbage_in_reset ? rand32() % 2 == 1 : 1'b0;
+  endfunction
+
+  // At each rising edge: check what the cycle that ends showed, then drive the next cycle.
+  protected function void step();
+    int unsigned phase_next;
+    cycle++;
+    ts_hist.push_back(ts_cur);
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "tb_writer: watchdog: test did not finish");
+    if (in_reset) begin
+      drive_idle();
+      return;
+    end
+    if (vif.proto_err !== 1'b0) $fatal(1, "tb_writer: cycle %0d: protocol error flagged", cycle);
+    if ($isunknown(
+            vif.stg_wr_valid
+        ) || $isunknown(
+            vif.flush_done
+        ) || $isunknown(
+            vif.drop_inc
+        )) begin
+      $fatal(1, "tb_writer: cycle %0d: unknown record-path output", cycle);
+    end
+    status_drops += longint'(vif.drop_inc);
+    if (vif.stg_wr_valid) on_accept(vif.stg_wr_data);
+    if (vif.flush_done) on_flush_done();
+    check_exposure_outputs();
+    if (tick_cur && phase_cur == SLOTS - 1) close_period();
+
+    // Next cycle: phase and slot, timestamp (steps at the edge that ends a strobe cycle).
+    phase_next = (phase_cur + 1) % SLOTS;
+    if (strobe_cur) begin
+      ts_cur = ts_set_pending ? ts_set_value : ts_cur + 1;
+      ts_set_pending = 1'b0;
+    end
+    strobe_cur = (phase_next == SLOTS - 1);
+    tick_cur   = 1'b1;
+    phase_cur  = phase_next;
+    if (phase_next == 0) start_period();
+    for (int dp = 0; dp < NDP; dp++) begin
+      bit emit = 1'b0;
+      if (dp * SLOTS + int'(phase_next) >= int'(CFG.channels)) begin
+        // A slot past the last channel carries nothing.
+        emit = 1'b0;
+      end else if (single_dp == dp) begin
+        emit = 1'b1;
+        single_dp = -1;
+      end else if (sources_on && dp_mask[dp]) begin
+        if (simul_active || (burst_active && burst_mask[dp])) emit = 1'b1;
+        else if (per_slot) emit = (rand32() % 1000) < rec_permille;
+        else emit = (planned_slot[dp] == phase_next);
+      end
+      if (emit) begin
+        vif.dp_rec_valid[dp] <= 1'b1;
+        vif.dp_rec[dp] <= new_record(dp, phase_next);
+      end else begin
+        vif.dp_rec_valid[dp] <= 1'b0;
+        vif.dp_rec[dp] <= '0;
+      end
+    end
+    vif.tick <= 1'b1;
+    vif.slot <= SLOT_W'(phase_next);
+    vif.timestamp <= TS_W'(ts_cur);
+    vif.strobe <= strobe_cur;
+    vif.flush_req <= flush_now;
+    vif.stream_start <= stream_now;
+    vif.stream_blocks <= stream_count;
+    flush_now  = 1'b0;
+    stream_now = 1'b0;
+  endfunction
+
+  protected function void start_period();
+    burst_active = burst_periods > 0;
+    if (burst_periods > 0) burst_periods--;
+    simul_active = simul_periods > 0;
+    if (simul_periods > 0) simul_periods--;
+    for (int dp = 0; dp < NDP; dp++) begin
+      int valid_slots = int'(CFG.channels) - dp * SLOTS;
+      if (valid_slots > SLOTS) valid_slots = SLOTS;
+      planned_slot[dp] = (rand32() % 1000 < rec_permille) ? rand32() % valid_slots : SLOTS;
+    end
+  endfunction
+
+  // A record for the next cycle: unique peak field (a serial number), random over-range and
+  // long-pulse flags, maximum shortly before now.
+  protected function record_t new_record(int dp, int unsigned slot);
+    record_t rec;
+    wr_rec_t entry;
+    longint unsigned lag = rand32() % (ts_lag_max + 1);
+    if (lag > ts_cur) lag = ts_cur;
+    rec = '0;
+    rec.channel = CHANNEL_W'(dp * SLOTS + slot);
+    rec.flags[FLAG_OVER_RANGE] = rand32() % 8 == 0;
+    rec.flags[FLAG_LONG_PULSE] = rand32() % 16 == 0;
+    rec.peak = PEAK_W'(serial);
+    serial++;
+    entry.ts_full = (ts_cur - lag) & 48'hFFFF_FFFF_FFFF;
+    rec.ts_low = entry.ts_full[31:0];
+    entry.word0 = rec[31:0];
+    entry.word1 = rec[63:32];
+    entry.arrival = cycle + 1;
+    entry.key = dp * SLOTS + slot;
+    period_buf.push_back(entry);
+    emitted++;
+    return rec;
+  endfunction
+
+  // The period's last slot has passed: its records join the stream in channel order.
+  protected function void close_period();
+    period_buf.sort with (item.key);
+    foreach (period_buf[index]) expected.push_back(period_buf[index]);
+    period_buf.delete();
+  endfunction
+
+  // A staging write: it must be the next expected record or a later one; the ones passed
+  // over were dropped.
+  protected function void on_accept(record_t rec);
+    logic [31:0] word0;
+    logic [31:0] word1;
+    int found;
+    wr_staged_t entry;
+    word0 = rec[31:0];
+    word1 = rec[63:32];
+    if ($isunknown(rec))
+      $fatal(1, "tb_writer: cycle %0d: unknown record written to staging", cycle);
+    found = -1;
+    foreach (expected[index]) begin
+      if (expected[index].word0 === (word0 & ~GAP_BIT) && expected[index].word1 === word1) begin
+        found = index;
+        break;
+      end
+    end
+    if (found < 0) begin
+      $fatal(
+          1,
+          "tb_writer: cycle %0d: staging write %08h %08h is no emitted record still due (out of order, duplicated or corrupted); next due %08h %08h",
+          cycle, word0, word1, expected.size() > 0 ? expected[0].word0 : 0,
+          expected.size() > 0 ? expected[0].word1 : 0);
+    end
+    for (int index = 0; index < found; index++) begin
+      wr_rec_t lost = expected.pop_front();
+      missing++;
+      if (merge_mode) missing_arrival.push_back(lost.arrival);
+    end
+    if (found > 0) drop_runs++;
+    entry.word0 = word0;
+    entry.word1 = word1;
+    entry.ts_full = expected[0].ts_full;
+    entry.accept = cycle;
+    entry.prev_accept = last_accept;
+    entry.skipped = found;
+    void'(expected.pop_front());
+    staged.push_back(entry);
+    if (staged.size() > max_staged) max_staged = staged.size();
+    last_accept = cycle;
+    accepted++;
+  endfunction
+
+  // block_exposed_o pulses once per block after its producer-index write was granted;
+  // block_irq_o rises with it and stays high irq_pulse_cycles cycles.
+  protected function void check_exposure_outputs();
+    if ($isunknown(vif.block_exposed) || $isunknown(vif.block_irq)) begin
+      $fatal(1, "tb_writer: cycle %0d: unknown exposure output", cycle);
+    end
+    if (vif.block_exposed) begin
+      exposed_pulses++;
+      exposed_pulse_cycle = cycle;
+      if (exposed_pulses != consumer.exposed) begin
+        $fatal(
+            1,
+            "tb_writer: cycle %0d: block_exposed_o pulse %0d with %0d producer-index writes granted",
+            cycle, exposed_pulses, consumer.exposed);
+      end
+    end
+    if (vif.block_irq) begin
+      if (irq_run == 0 && (exposed_pulses == 0 || cycle > exposed_pulse_cycle + 2)) begin
+        $fatal(1, "tb_writer: cycle %0d: block_irq_o rose without a block exposed", cycle);
+      end
+      irq_run++;
+    end else if (irq_run != 0) begin
+      if (irq_run != int'(CFG.irq_pulse_cycles)) begin
+        $fatal(1, "tb_writer: cycle %0d: block_irq_o high %0d cycles, expected %0d", cycle,
+               irq_run, CFG.irq_pulse_cycles);
+      end
+      irq_run = 0;
+    end
+  endfunction
+
+  protected function void on_flush_done();
+    flush_dones++;
+    if (!flush_pending)
+      $fatal(1, "tb_writer: cycle %0d: flush done with no flush requested", cycle);
+    if (staged.size() != 0) begin
+      $fatal(1, "tb_writer: cycle %0d: flush done with %0d staged records not exposed", cycle,
+             staged.size());
+    end
+    if (cbm_dpi_open_records(model) != 0 || cbm_dpi_pending(model) != 0) begin
+      $fatal(1, "tb_writer: cycle %0d: flush done before the expected blocks were exposed", cycle);
+    end
+    if (vif.streaming !== 1'b0)
+      $fatal(1, "tb_writer: cycle %0d: flush done while streaming", cycle);
+    flush_pending = 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Block checks
+  // ---------------------------------------------------------------------------------------
+  // Gap of a staged record: the drops counted since the staging write before it.
+  protected function int unsigned gap_of(wr_staged_t entry);
+    int unsigned gap = 0;
+    if (!merge_mode) return entry.skipped;
+    // Merge FIFO drops happen when the record arrives: all drops before this staging write
+    // must be known.
+    foreach (expected[index]) begin
+      if (expected[index].arrival < entry.accept) begin
+        $fatal(1, "tb_writer: cycle %0d: record %08h still unresolved when its gap is needed",
+               cycle, expected[index].word0);
+      end
+    end
+    foreach (missing_arrival[index]) begin
+      if (missing_arrival[index] >= entry.prev_accept && missing_arrival[index] < entry.accept)
+        gap++;
+    end
+    return gap;
+  endfunction
+
+  protected function void feed_record(wr_staged_t entry);
+    int unsigned gap = loose_gaps ? int'(entry.word0[24+FLAG_GAP]) : gap_of(entry);
+    if (entry.word0[24+FLAG_GAP] !== (gap != 0)) begin
+      $display("tb_writer: accept %0d, previous accept %0d", entry.accept, entry.prev_accept);
+      foreach (missing_arrival[index])
+      $display("tb_writer: drop of a record that arrived at %0d", missing_arrival[index]);
+      $fatal(
+          1,
+          "tb_writer: record %08h %08h: gap flag %0b at the staging write, expected %0b (%0d drops before it)",
+          entry.word0, entry.word1, entry.word0[24+FLAG_GAP], gap != 0, gap);
+    end
+    if (cbm_dpi_record(model, entry.word0 & ~GAP_BIT, entry.word1, entry.ts_full, gap) != 0) begin
+      $fatal(1, "tb_writer: model refused record %08h %08h", entry.word0, entry.word1);
+    end
+  endfunction
+
+  function void check_block(cedar_block blk);
+    int unsigned cycles;
+    if (blk.words[HDR_MAGIC][7:0] == BLOCK_TYPE_STREAM) begin
+      check_stream(blk);
+    end else begin
+      check_event(blk);
+    end
+    compare_block(blk);
+    cycles = int'(blk.exposed_cycle - blk.first_payload.cycle + 1);
+    block_cycles.push_back(cycles);
+    if (check_rate && cycles != BLOCK_CYCLES) begin
+      $fatal(
+          1,
+          "tb_writer: block %0d took %0d cycles from its first payload word to its exposure, expected %0d (one word per cycle)",
+          blk.block_number, cycles, BLOCK_CYCLES);
+    end
+  endfunction
+
+  protected function void check_event(cedar_block blk);
+    int unsigned count = blk.words[HDR_COUNT];
+    int unsigned records;
+    longint unsigned deadline;
+    longint unsigned pad_cycle;
+    event_blocks++;
+    deadline  = blk.first_payload.req_cycle + longint'(CFG.flush_timeout) * SLOTS;
+    pad_cycle = 0;
+    if (count < RECORDS_PER_BLOCK) begin
+      // Padding starts when the block closes.
+      pad_cycle = sram.last_write[blk.address+cedar_addr_t'(HEADER_WORDS+2*count)].req_cycle;
+    end
+    if (count == RECORDS_PER_BLOCK) begin
+      records = RECORDS_PER_BLOCK;
+    end else if (flush_pending && count == staged.size()) begin
+      // A flush takes every record still in staging and closes the block as soon as staging
+      // is empty: right after the later of its request and the last record's grant (or
+      // earlier, by the flush timeout).
+      longint unsigned last_grant = (count == 0) ? 0 :
+          sram.last_write[blk.address+cedar_addr_t'(HEADER_WORDS+2*count-1)].cycle;
+      longint unsigned close_due = (flush_req_cycle + 2 > last_grant) ? flush_req_cycle + 2 :
+          last_grant;
+      if (pad_cycle > close_due + 2 * SLOTS) begin
+        $fatal(
+            1,
+            "tb_writer: block %0d: flush requested at cycle %0d, last record granted at %0d, padding only from cycle %0d",
+            blk.block_number, flush_req_cycle, last_grant, pad_cycle);
+      end
+      records = count;
+    end else if (span_close) begin
+      // Every record came before the time base reached the span limit.
+      records = staged.size();
+      span_close = 1'b0;
+      span_blocks++;
+      span_pad_cycle = pad_cycle;
+    end else begin
+      // Closed by the flush timeout (also while a flush waits behind records still staged).
+      int unsigned low = 0;
+      int unsigned high = 0;
+      if (CFG.flush_timeout == 0) begin
+        $fatal(1, "tb_writer: block %0d closed with %0d records and no flush", blk.block_number,
+               count);
+      end
+      foreach (staged[index]) begin
+        if (timeout_exact && staged[index].accept + TIMEOUT_SLACK < deadline) low++;
+        if (staged[index].accept <= deadline + TIMEOUT_SLACK) high++;
+      end
+      if (low > RECORDS_PER_BLOCK) low = RECORDS_PER_BLOCK;
+      // The block closes at the deadline, or later under withheld grant.
+      if (count < low || count > high || pad_cycle + 2 * SLOTS < deadline ||
+          (timeout_exact && pad_cycle > deadline + TIMEOUT_SLACK)) begin
+        $fatal(
+            1,
+            "tb_writer: block %0d closed with %0d records, padding from cycle %0d; the flush timeout (deadline cycle %0d) allows %0d..%0d records, padding from the deadline",
+            blk.block_number, count, pad_cycle, deadline, low, high);
+      end
+      records = count;
+      timeout_blocks++;
+    end
+    if (records == 0 || records > staged.size()) begin
+      $fatal(1, "tb_writer: block %0d exposed with header count %0d; %0d records staged",
+             blk.block_number, count, staged.size());
+    end
+    if (staged[0].ts_full[31:0] > ts_at(blk.first_payload.req_cycle) % (64'h1 << 32)) begin
+      wrap_blocks++;
+    end
+    for (int unsigned index = 0; index < records; index++) feed_record(staged.pop_front());
+    if (records < RECORDS_PER_BLOCK) begin
+      void'(cbm_dpi_close(model));
+      padded_blocks++;
+    end
+  endfunction
+
+  // Stream blocks: T_H is the timestamp in the cycle the writer places the first payload
+  // word into its request register, the cycle before the word is on the port.
+  protected function void check_stream(cedar_block blk);
+    stream_blocks++;
+    if (cbm_dpi_stream_block(model, ts_at(blk.first_payload.req_cycle - 1)) == 0) begin
+      $fatal(1, "tb_writer: stream block %0d exposed with no stream block due", blk.block_number);
+    end
+  endfunction
+
+  protected function void compare_block(cedar_block blk);
+    int unsigned mismatches = 0;
+    if (cbm_dpi_pending(model) != 1) begin
+      $fatal(1, "tb_writer: block %0d: model holds %0d blocks", blk.block_number, cbm_dpi_pending(
+             model));
+    end
+    if (cbm_dpi_head_sequence(
+            model
+        ) != blk.block_number || cbm_dpi_head_address(
+            model
+        ) != 32'(blk.address)) begin
+      $fatal(1, "tb_writer: block %0d at %06h, model expects block %0d at %06h", blk.block_number,
+             blk.address, cbm_dpi_head_sequence(model), cbm_dpi_head_address(model));
+    end
+    for (int unsigned word = 0; word < BLOCK_WORDS; word++) begin
+      if (loose_gaps && word == HDR_DROPS) begin
+        // At least one drop per gap-flagged record, and none without one.
+        if (blk.words[word] < cbm_dpi_head_word(
+                model, word
+            ) || (blk.words[word] == 0) != (cbm_dpi_head_word(
+                model, word
+            ) == 0)) begin
+          $display("tb_writer: block %0d: drop count %0d with %0d gap-flagged records",
+                   blk.block_number, blk.words[word], cbm_dpi_head_word(model, word));
+          mismatches++;
+        end
+        continue;
+      end
+      if (blk.words[word] !== cbm_dpi_head_word(model, word)) begin
+        if (mismatches < 8) begin
+          $display("tb_writer: block %0d word %0d: %08h, model %08h", blk.block_number, word,
+                   blk.words[word], cbm_dpi_head_word(model, word));
+        end
+        mismatches++;
+      end
+    end
+    if (mismatches != 0) begin
+      $fatal(1, "tb_writer: block %0d differs from the model in %0d words", blk.block_number,
+             mismatches);
+    end
+    header_drops += longint'(blk.words[HDR_DROPS]);
+    blocks_checked++;
+    cbm_dpi_pop(model);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Test steps
+  // ---------------------------------------------------------------------------------------
+  task wait_cycles(int unsigned count);
+    repeat (count) @(posedge vif.clk_i);
+  endtask
+
+  task apply_reset(int unsigned low_cycles);
+    #0.4;
+    vif.rst_n = 1'b0;
+    in_reset  = 1'b1;
+    sram.set_reset(1'b1);
+    cmd_master.set_reset(1'b1);
+    wait_cycles(low_cycles);
+    @(negedge vif.clk_i);
+    drive_idle();
+    #0.1;
+    vif.rst_n = 1'b1;
+    sram.set_reset(1'b0);
+    cmd_master.set_reset(1'b0);
+    consumer.reset();
+    cbm_dpi_reset(model);
+    clear_state();
+    in_reset = 1'b0;
+    resets_done++;
+  endtask
+
+  // Sources off, record path drained, then a flush; returns when the flush is done.
+  task flush(int unsigned drain_cycles = 200);
+    flush_issue(drain_cycles);
+    flush_wait();
+  endtask
+
+  task flush_issue(int unsigned drain_cycles);
+    sources_on = 1'b0;
+    wait_cycles(drain_cycles);
+    flush_pending = 1'b1;
+    flush_req_cycle = cycle;
+    flush_now = 1'b1;
+  endtask
+
+  task flush_wait();
+    for (int unsigned waited = 0; waited < 40000 && flush_pending; waited++) begin
+      @(posedge vif.clk_i);
+    end
+    if (flush_pending) $fatal(1, "tb_writer: cycle %0d: flush not done", cycle);
+    wait_cycles(4);
+  endtask
+
+  task stream(int unsigned blocks);
+    cbm_dpi_stream_start(model, blocks);
+    stream_count = blocks;
+    stream_now   = 1'b1;
+    wait_cycles(2);
+  endtask
+
+  task wait_exposed(int unsigned blocks, int unsigned limit);
+    for (int unsigned waited = 0; waited < limit && consumer.exposed < blocks; waited++) begin
+      @(posedge vif.clk_i);
+    end
+    if (consumer.exposed < blocks) begin
+      $fatal(1, "tb_writer: cycle %0d: %0d blocks exposed, %0d expected", cycle, consumer.exposed,
+             blocks);
+    end
+  endtask
+
+  task run_sources(int unsigned permille, int unsigned cycles);
+    rec_permille = permille;
+    sources_on   = 1'b1;
+    wait_cycles(cycles);
+  endtask
+
+  // End of every test: everything emitted is in an exposed block or counted as dropped.
+  task finish();
+    wait_cycles(200);
+    if (staged.size() != 0 || cbm_dpi_open_records(model) != 0 || cbm_dpi_pending(model) != 0) begin
+      $fatal(1, "tb_writer: %0d staged records and %0d expected blocks never exposed",
+             staged.size(), cbm_dpi_pending(model));
+    end
+    if (expected.size() != 0 || period_buf.size() != 0) begin
+      $display(
+          "tb_writer: missing %0d, drop outputs %0d, first left %08h arrival %0d, last accept %0d",
+          missing, status_drops, expected[0].word0, expected[0].arrival, last_accept);
+      $fatal(1, "tb_writer: %0d emitted records neither written nor followed by a later one",
+             expected.size() + period_buf.size());
+    end
+    if (status_drops != missing || header_drops != missing) begin
+      $fatal(1, "tb_writer: %0d records missing, drop outputs counted %0d, headers %0d", missing,
+             status_drops, header_drops);
+    end
+    if (consumer.unexposed_words() != 0) begin
+      $fatal(1, "tb_writer: %0d ring words written outside exposed blocks",
+             consumer.unexposed_words());
+    end
+    consumer.final_check();
+    if (exposed_pulses != consumer.exposed) begin
+      $fatal(1, "tb_writer: %0d block_exposed_o pulses for %0d blocks", exposed_pulses,
+             consumer.exposed);
+    end
+  endtask
+
+  function void report(string test_name);
+    int unsigned min_cycles = 0;
+    int unsigned max_cycles = 0;
+    foreach (block_cycles[index]) begin
+      if (index == 0 || block_cycles[index] < min_cycles) min_cycles = block_cycles[index];
+      if (block_cycles[index] > max_cycles) max_cycles = block_cycles[index];
+    end
+    $display(
+        "tb_writer: %s: %0d blocks checked (%0d event, %0d stream, %0d padded, %0d by timeout), %0d resets",
+        test_name, blocks_checked, event_blocks, stream_blocks, padded_blocks, timeout_blocks,
+        resets_done);
+    $display(
+        "tb_writer: %s: records emitted %0d, written to staging %0d, dropped %0d in %0d runs (since last reset), at most %0d written and not yet in an exposed block",
+        test_name, emitted, accepted, missing, drop_runs, max_staged);
+    if (block_cycles.size() > 0) begin
+      $display(
+          "tb_writer: %s: cycles per block (1025 words) %0d..%0d: %0.4f..%0.4f words per cycle",
+          test_name, min_cycles, max_cycles, real'(BLOCK_CYCLES) / real'(max_cycles),
+          real'(BLOCK_CYCLES) / real'(min_cycles));
+    end
+    $display(
+        "tb_writer: %s: grant withheld in %0d request cycles, %0d consumer-index reads, %0d blocks opened across a timestamp wrap",
+        test_name, sram.withheld_cycles, consumer.consumer_reads.size(), wrap_blocks);
+  endfunction
+
+  // Consumer-index reads of one ring-full episode follow each other every poll_interval.
+  function int unsigned check_polls();
+    int unsigned polls = 0;
+    longint unsigned min_spacing = 0;
+    longint unsigned max_spacing = 0;
+    int unsigned interval = int'(CFG.poll_interval);
+    for (int index = 1; index < consumer.consumer_reads.size(); index++) begin
+      longint unsigned spacing = consumer.consumer_reads[index] - consumer.consumer_reads[index-1];
+      if (spacing < interval) begin
+        $fatal(
+            1,
+            "tb_writer: consumer index read %0d cycles after the previous one (poll interval %0d)",
+            spacing, interval);
+      end
+      if (spacing < 2 * interval) begin
+        if (spacing > interval + POLL_SLACK) begin
+          $fatal(1, "tb_writer: consumer index re-read after %0d cycles (poll interval %0d)",
+                 spacing, interval);
+        end
+        if (polls == 0 || spacing < min_spacing) min_spacing = spacing;
+        if (spacing > max_spacing) max_spacing = spacing;
+        polls++;
+      end
+    end
+    $display(
+        "tb_writer: consumer index re-read every %0d..%0d cycles while the ring is full (poll interval %0d)",
+        min_spacing, max_spacing, interval);
+    return polls;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------------------
+  task run_test(string test_name);
+    if (cbm_dpi_selftest(0) != 0) $fatal(1, "tb_writer: block model self-test failed");
+    $display("tb_writer: test %s", test_name);
+    case (test_name)
+      "random_init": begin
+        garbage_in_reset = 1'b1;
+        sram.fill_random(CFG.ring_base, BLOCK_WORDS * int'(CFG.ring_blocks));
+        sram.fill_random(CFG.ctrl_base, 2);
+      end
+      // The low timestamp half wraps within the test; records reach back across the wrap.
+      "random_grant": begin
+        ts_start   = 48'h7FFE_FFFF_FA00 + 48'(rand32() % 512);
+        ts_lag_max = 2000;
+      end
+      "reset": ts_start = 48'h0000_FFFF_FF00 + 48'(rand32() % 256);
+      "span_limit": ts_start = 48'h1234_5678_0000;
+      default: ;
+    endcase
+    start();
+    wait_cycles(3 + rand32() % 20);
+    @(negedge vif.clk_i);
+    // Inputs are quiet when reset is released, as the datapaths leave reset with the writer.
+    garbage_in_reset = 1'b0;
+    drive_idle();
+    #0.1;
+    vif.rst_n = 1'b1;
+    sram.set_reset(1'b0);
+    cmd_master.set_reset(1'b0);
+    consumer.reset();
+    clear_state();
+    in_reset = 1'b0;
+    case (test_name)
+      "full_rate": test_full_rate();
+      "random_grant": test_random_grant();
+      "withhold_fill": test_withhold_fill();
+      "ring_full": test_ring_full();
+      "stream_count": test_stream_count();
+      "stream_stop": test_stream_stop();
+      "stop_partial": test_stop_partial();
+      "flush_timeout": test_flush_timeout();
+      "merge_order": test_merge_order();
+      "reset": test_reset();
+      "random_init": test_random_init();
+      "span_limit": test_span_limit();
+      "merge_stress": test_merge_stress();
+      default: $fatal(1, "tb_writer: unknown test %s", test_name);
+    endcase
+    finish();
+    report(test_name);
+  endtask
+
+  // Grant always high: every block from its first payload word to its producer-index write
+  // takes one cycle per word. Staging is kept from running dry during the measured blocks.
+  task test_full_rate();
+    sram.set_grant(100, 1);
+    check_rate = 1'b1;
+    run_sources(1000, 300);
+    // Exactly two records per period (the writer's rate), so staging neither fills nor runs
+    // dry during the measured blocks.
+    dp_mask = NDP'(3);
+    run_sources(1000, 3200);
+    dp_mask = '1;
+    wait_exposed(3, 4000);
+    check_rate = 1'b0;
+    flush();
+    for (int index = 0; index < 3; index++) begin
+      if (block_cycles[index] != BLOCK_CYCLES) $fatal(1, "tb_writer: block rate not measured");
+    end
+    if (missing != 0) $fatal(1, "tb_writer: %0d records dropped at full grant", missing);
+  endtask
+
+  // Random grant withholding with the other master busy: order kept, nothing partial, no
+  // drop at a record rate the port sustains; timestamps cross a 32-bit boundary.
+  task test_random_grant();
+    sram.set_read_latency(1, 6);
+    cmd_master.enable = 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      sram.set_grant(80 + rand32() % 16, 1 + rand32() % 8);
+      run_sources(100 + rand32() % 100, 5000);
+    end
+    cmd_master.enable = 1'b0;
+    flush();
+    if (blocks_checked < 4) $fatal(1, "tb_writer: only %0d blocks", blocks_checked);
+    if (wrap_blocks == 0) $fatal(1, "tb_writer: no block opened across a timestamp wrap");
+    if (sram.withheld_cycles == 0) $fatal(1, "tb_writer: grant never withheld");
+  endtask
+
+  // Grant withheld from the start until staging has long overflowed: the drops are whole
+  // records, one run, flagged and counted exactly in the next header.
+  task test_withhold_fill();
+    sram.withhold_until = 1'b1;
+    run_sources(900, 1500);
+    // Quiet before the grant returns, so that the drops end where the grant returns.
+    sources_on = 1'b0;
+    wait_cycles(100);
+    sram.withhold_until = 1'b0;
+    run_sources(200, 4000);
+    flush();
+    if (missing < 500)
+      $fatal(1, "tb_writer: only %0d records dropped with grant withheld", missing);
+    // One run, or two when a flush timeout closed the first block while grant was withheld
+    // (its padding then delays the drain once more).
+    if (drop_runs != 1 && !(drop_runs == 2 && timeout_blocks > 0)) begin
+      $fatal(1, "tb_writer: drops in %0d runs, expected one", drop_runs);
+    end
+    $display("tb_writer: withhold_fill: %0d records dropped while grant was withheld", missing);
+  endtask
+
+  // Ring full: the consumer releases nothing for a while; the writer polls the consumer index
+  // every poll_interval cycles, staging fills and drops, then everything resumes.
+  task test_ring_full();
+    int unsigned polls;
+    sram.set_grant(100, 1);
+    consumer.hold = 1'b1;
+    run_sources(450, 9000);
+    wait_exposed(int'(CFG.ring_blocks), 20000);
+    run_sources(450, 2000);
+    if (vif.ring_full !== 1'b1) $fatal(1, "tb_writer: ring_full_o low with the ring full");
+    if (consumer.exposed != int'(CFG.ring_blocks)) $fatal(1, "tb_writer: ring overrun");
+    // A flush with the ring full waits for a free slot; nothing completes meanwhile.
+    flush_issue(200);
+    wait_cycles(3000);
+    if (!flush_pending || consumer.exposed != int'(CFG.ring_blocks)) begin
+      $fatal(1, "tb_writer: flush done or block exposed with the ring full");
+    end
+    consumer.delay_min = 100;
+    consumer.delay_max = 400;
+    consumer.hold = 1'b0;
+    flush_wait();
+    run_sources(300, 6000);
+    run_sources(60, 2000);
+    flush();
+    polls = check_polls();
+    if (polls < 4) $fatal(1, "tb_writer: only %0d polls at the poll interval", polls);
+    if (missing == 0) $fatal(1, "tb_writer: no drop with the ring full");
+    $display("tb_writer: ring_full: %0d polls at the poll interval, %0d records dropped", polls,
+             missing);
+  endtask
+
+  // Stream mode for a count: exactly that many blocks, one word per cycle, then nothing.
+  task test_stream_count();
+    int unsigned exposed;
+    sram.set_grant(100, 1);
+    check_rate = 1'b1;
+    stream(3);
+    wait_exposed(3, 8000);
+    wait_cycles(3000);
+    if (consumer.exposed != 3 || vif.streaming !== 1'b0) begin
+      $fatal(1, "tb_writer: stream of 3 exposed %0d blocks, streaming %b", consumer.exposed,
+             vif.streaming);
+    end
+    check_rate = 1'b0;
+    // A second stream restarts the counter, under random grant; then events again.
+    sram.set_grant(70, 6);
+    stream(2);
+    wait_exposed(5, 12000);
+    wait_cycles(3000);
+    exposed = consumer.exposed;
+    if (exposed != 5) $fatal(1, "tb_writer: second stream exposed %0d blocks", exposed - 3);
+    run_sources(300, 2000);
+    run_sources(60, 2000);
+    flush();
+  endtask
+
+  // Stream until stop: the flush completes the stream block in progress and ends the stream.
+  task test_stream_stop();
+    sram.set_grant(80, 4);
+    stream(0);
+    wait_exposed(2, 8000);
+    wait_cycles(600);
+    flush(0);
+    if (consumer.exposed != 3)
+      $fatal(1, "tb_writer: stream stopped after %0d blocks, expected 3", consumer.exposed);
+    cbm_dpi_stream_stop(model);
+    wait_cycles(3000);
+    if (consumer.exposed != 3) $fatal(1, "tb_writer: stream went on after its stop");
+    run_sources(300, 1000);
+    flush();
+  endtask
+
+  // Stop with a partial block: padded, flagged and exposed; a stop with nothing open exposes
+  // nothing.
+  task test_stop_partial();
+    int unsigned exposed;
+    sram.set_grant(75, 5);
+    run_sources(300, 400);
+    flush();
+    if (consumer.exposed != 1 || padded_blocks != 1)
+      $fatal(1, "tb_writer: partial block not exposed");
+    exposed = consumer.exposed;
+    flush();
+    wait_cycles(2000);
+    if (consumer.exposed != exposed)
+      $fatal(1, "tb_writer: a flush with nothing open exposed a block");
+    run_sources(400, 5000);
+    // A slower spell lets staging drain, so the last drops reach a block header.
+    run_sources(100, 3000);
+    flush();
+    if (padded_blocks != 2 + timeout_blocks) begin
+      $fatal(1, "tb_writer: %0d padded blocks, expected 2 and %0d by timeout", padded_blocks,
+             timeout_blocks);
+    end
+  endtask
+
+  // Sparse records: each block closes by the flush timeout with the records of its window.
+  task test_flush_timeout();
+    // Four records fall in each timeout window, none near its end.
+    int unsigned spacing = int'(CFG.flush_timeout) * 4 / 15;
+    sram.set_grant(100, 1);
+    timeout_exact = 1'b1;
+    for (int index = 0; index < 12; index++) begin
+      // One record, then a quiet spell.
+      single_dp = index % NDP;
+      wait_cycles(spacing * SLOTS);
+    end
+    wait_cycles(int'(CFG.flush_timeout) * SLOTS + 2000);
+    if (timeout_blocks != 3)
+      $fatal(1, "tb_writer: %0d blocks closed by timeout, expected 3", timeout_blocks);
+    flush();
+  endtask
+
+  // Emission order across the four datapaths (period, then channel), simultaneous records on
+  // all slots of all datapaths, and bursts that overflow merge FIFOs.
+  task test_merge_order();
+    merge_mode = 1'b1;
+    sram.set_grant(100, 1);
+    per_slot = 1'b1;
+    for (int round = 0; round < 6; round++) begin
+      // A round stays shorter than the flush timeout: its flush closes its block.
+      run_sources(40 + rand32() % 80, 300);
+      simul_periods = 1;
+      wait_cycles(8);
+      run_sources(40, 150);
+      burst_mask = NDP'(3) << (2 * (round % 2));
+      // Long enough to overflow the merge FIFOs, short enough that the gap-flagged records
+      // fit the gap FIFO, so that every drop is a merge FIFO drop.
+      burst_periods = 3 + rand32() % 2;
+      wait_cycles(40);
+      run_sources(30, 300);
+      flush();
+    end
+    if (missing == 0) $fatal(1, "tb_writer: no merge FIFO drop");
+    $display("tb_writer: merge_order: %0d records dropped at the merge FIFOs", missing);
+  endtask
+
+  // Every slot of every datapath for many periods: merge FIFOs, the period queue and the gap
+  // FIFO overflow; order, whole-record drops and the total drop count still hold.
+  task test_merge_stress();
+    loose_gaps = 1'b1;
+    sram.set_grant(90, 3);
+    per_slot = 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      run_sources(60, 300);
+      simul_periods = 10 + rand32() % 30;
+      wait_cycles(200);
+      run_sources(60, 1500);
+    end
+    flush();
+    if (missing == 0) $fatal(1, "tb_writer: no drop under merge stress");
+    $display("tb_writer: merge_stress: %0d records dropped", missing);
+  endtask
+
+  // Reset in operation, in the middle of blocks and streams; each time the block numbering
+  // restarts and the next blocks are whole and correct.
+  task test_reset();
+    sram.set_read_latency(1, 4);
+    for (int round = 0; round < 4; round++) begin
+      sram.set_grant(60 + rand32() % 41, 1 + rand32() % 8);
+      cmd_master.enable = 1'b1;
+      if (round == 2) begin
+        sources_on = 1'b0;
+        stream(0);
+      end else begin
+        run_sources(200 + rand32() % 200, 0);
+      end
+      wait_cycles(1500 + rand32() % 2500);
+      apply_reset(1 + rand32() % 10);
+      cmd_master.enable = 1'b0;
+    end
+    sram.set_grant(80, 4);
+    run_sources(300, 3000);
+    run_sources(60, 3000);
+    flush();
+    if (blocks_checked < 3) $fatal(1, "tb_writer: only %0d blocks checked", blocks_checked);
+  endtask
+
+  // Span limit: a block whose first record is BLOCK_SPAN_LIMIT periods old closes, padded,
+  // once the time base gets there, and not before. The bench's time base jumps to three
+  // periods short of the limit.
+  task test_span_limit();
+    longint unsigned first_ts;
+    longint unsigned reach_cycle;
+    sram.set_grant(100, 1);
+    ts_lag_max = 0;
+    for (int index = 0; index < 5; index++) begin
+      single_dp = index % NDP;
+      wait_cycles(40);
+    end
+    wait_cycles(100);
+    if (staged.size() != 5 || consumer.exposed != 0) $fatal(1, "tb_writer: span block not open");
+    first_ts = staged[0].ts_full;
+    span_close = 1'b1;
+    ts_set_value = first_ts + longint'(BLOCK_SPAN_LIMIT) - 3;
+    ts_set_pending = 1'b1;
+    wait_cycles(2000);
+    if (span_blocks != 1 || consumer.exposed != 1) begin
+      $fatal(1, "tb_writer: %0d blocks closed by the span limit, %0d exposed", span_blocks,
+             consumer.exposed);
+    end
+    reach_cycle = 0;
+    foreach (ts_hist[index]) begin
+      if (ts_hist[index] >= first_ts + longint'(BLOCK_SPAN_LIMIT)) begin
+        reach_cycle = hist_base + index;
+        break;
+      end
+    end
+    if (reach_cycle == 0 || span_pad_cycle < reach_cycle || span_pad_cycle > reach_cycle + 16) begin
+      $fatal(1,
+             "tb_writer: span close padded from cycle %0d; the time base reached the limit at %0d",
+             span_pad_cycle, reach_cycle);
+    end
+    $display("tb_writer: span_limit: limit reached at cycle %0d, padding from cycle %0d",
+             reach_cycle, span_pad_cycle);
+    run_sources(300, 2000);
+    flush();
+  endtask
+
+  // Random contents in the ring and control words, random inputs during reset, then normal
+  // operation under random grant.
+  task test_random_init();
+    sram.set_grant(70, 8);
+    cmd_master.enable = 1'b1;
+    run_sources(350, 6000);
+    run_sources(60, 4000);
+    cmd_master.enable = 1'b0;
+    flush();
+    if (blocks_checked < 2) $fatal(1, "tb_writer: only %0d blocks checked", blocks_checked);
+  endtask
+
+endclass

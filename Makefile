@@ -49,6 +49,7 @@ need = command -v $(1) >/dev/null || { echo "error: $(1) not found on PATH" >&2;
 help:
 	@echo "make lint test elab   lint, simulation tests and elaboration (what CI runs)"
 	@echo "make venv             Python environment for the py tests (build/venv)"
+	@echo "make synth-timing     layout-flow synthesis + slow-corner setup check (needs FLOW_HOME)"
 	@echo "make clean            remove build/"
 	@echo "TOP=<module> PARAMS='NAME=VALUE ...' TESTS='<test> ...' BENCH='<bench> ...'"
 
@@ -106,3 +107,5 @@ clean:
 	rm -rf build
 
 FORCE:
+
+include flow/synth_timing.mk

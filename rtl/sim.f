@@ -1,0 +1,2 @@
+-f rtl/synth.f
+rtl/sim/fakeregfile_128x64.sv

@@ -112,13 +112,14 @@ area                        words        written by
 Ring and exposure
 -----------------
 
-The producer index ``P`` is the number of blocks exposed since reset (32 bits, wrapping); the
-consumer index ``Cn`` is the number of blocks the payload computer has consumed. Block
-number ``P`` goes to slot ``P mod ring_blocks``. The ring is full when
-``P - Cn == ring_blocks``. Before the writer writes the first word of a block it checks the
-slot against the last consumer index it has read (0 after reset). If the ring is full it
-reads ``ctrl_base + 1`` again every ``poll_interval`` cycles until a slot is free; meanwhile
-records collect in staging and then drop (staging full).
+The producer index ``P`` is the number of blocks exposed since reset (32 bits, wrapping);
+the consumer index ``Cn`` is the number of blocks the payload computer has consumed. Block
+number ``P`` goes to slot ``P mod ring_blocks``. The ring is full when ``P - Cn ==
+ring_blocks``. Before the writer writes the first word of a block it checks the slot against
+the last consumer index it has read (0 after reset). If the ring is full it reads
+``ctrl_base + 1`` again until a slot is free, each read presented ``poll_interval`` cycles
+after the previous read's grant (so with grant always high the reads are ``poll_interval +
+1`` cycles apart); meanwhile records collect in staging and then drop (staging full).
 
 The writer writes the payload first, then the header, then ``P + 1`` to ``ctrl_base + 0``:
 that write is the exposure. Only after every word of the block has been granted does it

@@ -1,0 +1,102 @@
+// cedar_daq_checks: bench assertions on the cedar-daq pins, bound into the top: memory-port
+// protocol, interrupts only after the write they announce was granted, strobe cadence and the
+// SPI pins' idle states.
+module cedar_daq_checks #(
+    parameter cedar_pkg::cfg_t CFG = cedar_pkg::CFG_DEFAULT
+) (
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             reply_irq_o,
+    input logic                             block_irq_o,
+    input logic                             sample_strobe_o,
+    input logic                             mem_req_o,
+    input logic                             mem_we_o,
+    input logic [cedar_pkg::MEM_ADDR_W-1:0] mem_addr_o,
+    input logic [cedar_pkg::MEM_DATA_W-1:0] mem_wdata_o,
+    input logic                             mem_gnt_i,
+    input logic                             spi_sclk_o,
+    input logic                             spi_cs_no,
+    input logic                             spi_sdio_oe_o
+);
+  localparam logic [cedar_pkg::MEM_ADDR_W-1:0] ProducerAddr =
+      CFG.ctrl_base + cedar_pkg::PRODUCER_OFFSET;
+
+  logic accepted;
+  logic reply_header_granted_q;
+  logic producer_granted_q;
+  logic reply_irq_q;
+  logic block_irq_q;
+
+  assign accepted = mem_req_o && mem_gnt_i;
+
+  // An interrupt edge consumes the grant it announces, so each edge needs a fresh one.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reply_header_granted_q <= 1'b0;
+      producer_granted_q <= 1'b0;
+      reply_irq_q <= 1'b0;
+      block_irq_q <= 1'b0;
+    end else begin
+      reply_irq_q <= reply_irq_o;
+      block_irq_q <= block_irq_o;
+      if (accepted && mem_we_o && mem_addr_o == CFG.reply_base) reply_header_granted_q <= 1'b1;
+      else if (reply_irq_o && !reply_irq_q) reply_header_granted_q <= 1'b0;
+      if (accepted && mem_we_o && mem_addr_o == ProducerAddr) producer_granted_q <= 1'b1;
+      else if (block_irq_o && !block_irq_q) producer_granted_q <= 1'b0;
+    end
+  end
+
+  // Memory port: known request, fields held until the grant, req never withdrawn.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(mem_req_o))
+  else $error("mem_req_o unknown");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mem_req_o |-> !$isunknown(
+      {mem_we_o, mem_addr_o}
+  ))
+  else $error("mem_we_o or mem_addr_o unknown with mem_req_o");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mem_req_o && mem_we_o |-> !$isunknown(
+      mem_wdata_o
+  ))
+  else $error("mem_wdata_o unknown on a write request");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_req_o && !mem_gnt_i |=> mem_req_o && $stable(
+      mem_we_o
+  ) && $stable(
+      mem_addr_o
+  ) && $stable(
+      mem_wdata_o
+  ))
+  else $error("memory request changed or withdrawn before its grant");
+
+  // Interrupts follow the granted write they announce, and last irq_pulse_cycles at least.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reply_irq_o && !reply_irq_q |-> reply_header_granted_q)
+  else $error("reply_irq_o rose without a granted reply-header write before it");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      block_irq_o && !block_irq_q |-> producer_granted_q)
+  else $error("block_irq_o rose without a granted producer-index write before it");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reply_irq_o && !reply_irq_q |-> reply_irq_o [* CFG.irq_pulse_cycles])
+  else $error("reply_irq_o pulse shorter than irq_pulse_cycles");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      block_irq_o && !block_irq_q |-> block_irq_o [* CFG.irq_pulse_cycles])
+  else $error("block_irq_o pulse shorter than irq_pulse_cycles");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {reply_irq_o, block_irq_o, sample_strobe_o}
+  ))
+  else $error("interrupt or strobe output unknown");
+
+  // Strobe: high one cycle in four.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sample_strobe_o |=> !sample_strobe_o [* 3] ##1 sample_strobe_o)
+  else $error("sample_strobe_o is not high exactly one cycle in four");
+
+  // SPI: SCLK idles low and SDIO is released outside the chip-select window.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {spi_sclk_o, spi_cs_no, spi_sdio_oe_o}
+  ))
+  else $error("SPI pin unknown");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spi_cs_no |-> !spi_sclk_o)
+  else $error("spi_sclk_o high outside a frame");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spi_cs_no |-> !spi_sdio_oe_o)
+  else $error("spi_sdio_oe_o high outside a frame");
+endmodule

@@ -170,9 +170,11 @@ with each stream command and continues across blocks; header count 1016, flags s
 count 0, ``T_H`` the timestamp in the cycle the writer places the block's first payload word
 into its request register (the cycle before the word is on the port). The writer streams the
 commanded number of blocks (0: until stop). A flush during a stream completes the stream
-block in progress, one whose first payload word has been issued (it is never padded), and
-ends the stream; a flush while the writer waits for a free slot ends the stream without
-another block. Stream blocks use the same ring, slot check and exposure.
+block in progress, one whose first payload word was placed into the writer's request
+register in or before the cycle of the flush request (it is never padded), and ends the
+stream; a flush while the writer waits for a free slot ends the stream at once, without
+another block (a consumer-index read already issued is answered first). Stream blocks use
+the same ring, slot check and exposure.
 
 Block writer (``cedar_block_writer``)
 -------------------------------------

@@ -276,11 +276,16 @@ module cedar_block_writer #(
   logic                 rec_pop;
   logic                 expose_granted;
   logic                 stream_stop;
+  logic                 flush_seen;
+
+  // A flush counts from the cycle of its request: a stream block that has not loaded its
+  // first payload word by then is not begun.
+  assign flush_seen     = flush_pend_q || flush_req_i;
 
   // The ring check is registered (subtract and compare in a cycle of their own); the result
   // is stale for the one cycle after either index changes, and CHECK waits that cycle out.
   // A consumer index ahead of the producer index counts as full: nothing is overwritten.
-  assign block_start_ok = !ring_stale_q && slot_free_q && !(blk_stream_q && flush_pend_q);
+  assign block_start_ok = !ring_stale_q && slot_free_q && !(blk_stream_q && flush_seen);
 
   assign ring_used      = prod_q - cons_q;
   assign slot_hi        = RING_HI + (prod_q[SLOT_HI_W-1:0] & RING_MASK);
@@ -301,7 +306,7 @@ module cedar_block_writer #(
     case (state_q)
       IDLE: begin
         if (streaming_q) begin
-          if (flush_pend_q) begin
+          if (flush_seen) begin
             stream_stop = 1'b1;
           end else begin
             state_d = CHECK;
@@ -311,7 +316,7 @@ module cedar_block_writer #(
         end
       end
       CHECK: begin
-        if (blk_stream_q && flush_pend_q) begin
+        if (blk_stream_q && flush_seen) begin
           // The stream block has not started: the stream ends here.
           state_d     = IDLE;
           stream_stop = 1'b1;
@@ -325,7 +330,7 @@ module cedar_block_writer #(
         end
       end
       POLL_WAIT: begin
-        if (blk_stream_q && flush_pend_q) begin
+        if (blk_stream_q && flush_seen) begin
           state_d     = IDLE;
           stream_stop = 1'b1;
         end else if (poll_count_q <= 16'd1) begin

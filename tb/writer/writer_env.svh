@@ -80,6 +80,12 @@ class writer_env;
   longint unsigned ts_set_value;
   bit span_close;  // the open block is to close by the span limit
   longint unsigned span_pad_cycle;  // first cycle its first pad word was on the port
+  // A flush request driven in exactly this cycle (0: none), for flushes timed to the cycle.
+  longint unsigned flush_at;
+  // Cycle of the flush request that ends the current stream (0: none). A stream block whose
+  // first payload word enters the request register after that cycle was not in progress when
+  // the flush came: the specification gives no such block.
+  longint unsigned stream_flush_cycle;
 
   // ---- state ----
   longint unsigned cycle;
@@ -125,7 +131,13 @@ class writer_env;
   // Event blocks whose first record lies before a wrap of the time base's low half.
   int unsigned wrap_blocks;
   int unsigned flush_dones;
+  longint unsigned flush_done_cycle;
   int unsigned resets_done;
+  int unsigned late_stream_blocks;  // stream blocks begun after the flush that ended the stream
+  longint unsigned stream_first_load;  // last stream block: cycle its first word was loaded
+  longint unsigned stream_exposed_cycle;  // last stream block: producer-index grant cycle
+  longint unsigned stream_load_log[$];  // every stream block: cycle its first word was loaded
+  longint unsigned stream_expose_log[$];  // every stream block: producer-index grant cycle
   int unsigned block_cycles[$];  // first payload grant to producer-index grant, per block
   int unsigned max_staged;
 
@@ -174,6 +186,12 @@ class writer_env;
     accepted = 0;
     resets_done = 0;
     flush_dones = 0;
+    flush_done_cycle = 0;
+    late_stream_blocks = 0;
+    stream_first_load = 0;
+    stream_exposed_cycle = 0;
+    flush_at = 0;
+    stream_flush_cycle = 0;
     blocks_checked = 0;
     event_blocks = 0;
     stream_blocks = 0;
@@ -212,6 +230,8 @@ class writer_env;
     missing_arrival.delete();
     last_accept = cycle;
     flush_pending = 1'b0;
+    flush_at = 0;
+    stream_flush_cycle = 0;
     exposed_pulses = 0;
     exposed_pulse_cycle = 0;
     irq_run = 0;
@@ -324,6 +344,13 @@ class writer_env;
     vif.slot <= SLOT_W'(phase_next);
     vif.timestamp <= TS_W'(ts_cur);
     vif.strobe <= strobe_cur;
+    // What is driven now is the input of the next cycle.
+    if (flush_at != 0 && cycle + 1 == flush_at) begin
+      flush_pending = 1'b1;
+      flush_req_cycle = cycle;
+      flush_now = 1'b1;
+      flush_at = 0;
+    end
     vif.flush_req <= flush_now;
     vif.stream_start <= stream_now;
     vif.stream_blocks <= stream_count;
@@ -450,6 +477,7 @@ class writer_env;
 
   protected function void on_flush_done();
     flush_dones++;
+    flush_done_cycle = cycle;
     if (!flush_pending)
       $fatal(1, "tb_writer: cycle %0d: flush done with no flush requested", cycle);
     if (staged.size() != 0) begin
@@ -597,6 +625,17 @@ class writer_env;
   // word into its request register, the cycle before the word is on the port.
   protected function void check_stream(cedar_block blk);
     stream_blocks++;
+    // The first payload word enters the request register the cycle before it is on the port.
+    stream_first_load = blk.first_payload.req_cycle - 1;
+    stream_exposed_cycle = blk.exposed_cycle;
+    stream_load_log.push_back(stream_first_load);
+    stream_expose_log.push_back(stream_exposed_cycle);
+    if (stream_flush_cycle != 0 && stream_first_load > stream_flush_cycle) begin
+      late_stream_blocks++;
+      $display(
+          "tb_writer: ERROR: stream block %0d begun after the flush: first payload word loaded in cycle %0d, flush requested in cycle %0d",
+          blk.block_number, stream_first_load, stream_flush_cycle);
+    end
     if (cbm_dpi_stream_block(model, ts_at(blk.first_payload.req_cycle - 1)) == 0) begin
       $fatal(1, "tb_writer: stream block %0d exposed with no stream block due", blk.block_number);
     end
@@ -713,6 +752,40 @@ class writer_env;
     end
   endtask
 
+  // Waits until the ring is full: every slot holds an exposed block not yet released.
+  task wait_ring_full(int unsigned limit);
+    for (
+        int unsigned waited = 0;
+        waited < limit && consumer.exposed - consumer.consumed != int'(CFG.ring_blocks);
+        waited++
+    ) begin
+      @(posedge vif.clk_i);
+    end
+    if (consumer.exposed - consumer.consumed != int'(CFG.ring_blocks)) begin
+      $fatal(1, "tb_writer: cycle %0d: ring not full (%0d exposed, %0d released)", cycle,
+             consumer.exposed, consumer.consumed);
+    end
+  endtask
+
+  // Grant cycle of the first payload word of block block_number, written after cycle since.
+  task wait_first_payload(int unsigned block_number, longint unsigned since,
+                          output longint unsigned grant);
+    cedar_addr_t addr = consumer.slot_address(block_number) + cedar_addr_t'(HEADER_WORDS);
+    for (
+        int unsigned waited = 0;
+        waited < 2 * BLOCK_CYCLES && !(sram.last_write.exists(
+            addr
+        ) && sram.last_write[addr].cycle > since);
+        waited++
+    ) begin
+      @(posedge vif.clk_i);
+    end
+    if (!(sram.last_write.exists(addr) && sram.last_write[addr].cycle > since)) begin
+      $fatal(1, "tb_writer: cycle %0d: block %0d not begun", cycle, block_number);
+    end
+    grant = sram.last_write[addr].cycle;
+  endtask
+
   task run_sources(int unsigned permille, int unsigned cycles);
     rec_permille = permille;
     sources_on   = 1'b1;
@@ -742,6 +815,10 @@ class writer_env;
              consumer.unexposed_words());
     end
     consumer.final_check();
+    if (late_stream_blocks != 0) begin
+      $fatal(1, "tb_writer: %0d stream blocks begun after the flush that ended their stream",
+             late_stream_blocks);
+    end
     if (exposed_pulses != consumer.exposed) begin
       $fatal(1, "tb_writer: %0d block_exposed_o pulses for %0d blocks", exposed_pulses,
              consumer.exposed);
@@ -851,6 +928,8 @@ class writer_env;
       "random_init": test_random_init();
       "span_limit": test_span_limit();
       "merge_stress": test_merge_stress();
+      "stream_flush_full": test_stream_flush_full();
+      "stream_flush_gap": test_stream_flush_gap();
       default: $fatal(1, "tb_writer: unknown test %s", test_name);
     endcase
     finish();
@@ -1131,6 +1210,265 @@ class writer_env;
              reach_cycle, span_pad_cycle);
     run_sources(300, 2000);
     flush();
+  endtask
+
+  // Endless stream with the consumer holding: the ring fills and the writer polls the consumer
+  // index. A flush then, timed over the poll period (while the writer waits, and around a
+  // consumer-index read), ends the stream without another block and without waiting for a
+  // slot: flush done while the ring is still full, nothing written, no block after the
+  // release; the next stream starts again from counter 0.
+  task test_stream_flush_full();
+    localparam int unsigned ROUNDS = 7;
+    localparam int unsigned READ_LATENCY_MAX = 4;
+    // The stream ends at once, without waiting for another poll: a consumer-index read
+    // already issued is answered first, then a few cycles to leave the ring check.
+    localparam int unsigned DONE_LIMIT = READ_LATENCY_MAX + 8;
+    int unsigned interval = int'(CFG.poll_interval);
+    // Flush offsets from a consumer-index read's grant: well inside the wait, and around the
+    // next read.
+    int unsigned offsets[ROUNDS] = '{
+        3,
+        interval / 2,
+        interval - 1,
+        interval,
+        interval + 1,
+        interval + 2,
+        interval + 3
+    };
+    int unsigned during_read = 0;
+    int unsigned while_waiting = 0;
+    longint unsigned max_latency = 0;
+    int unsigned base;
+    sram.set_grant(100, 1);
+    sram.set_read_latency(1, READ_LATENCY_MAX);
+    for (int unsigned round = 0; round < ROUNDS; round++) begin
+      int unsigned reads;
+      int unsigned exposed;
+      int unsigned reads_after;
+      longint unsigned last_read;
+      longint unsigned flush_cycle;
+      longint unsigned writes;
+      longint unsigned latency;
+      consumer.hold = 1'b1;
+      stream(0);
+      wait_cycles(2);
+      if (vif.streaming !== 1'b1)
+        $fatal(1, "tb_writer: cycle %0d: streaming_o low in a stream", cycle);
+      wait_ring_full((int'(CFG.ring_blocks) + 2) * BLOCK_CYCLES * 2);
+      // Two consumer-index reads with the ring full: the writer is polling.
+      reads = consumer.consumer_reads.size();
+      for (
+          int unsigned waited = 0;
+          waited < 3 * interval + 200 && consumer.consumer_reads.size() < reads + 2;
+          waited++
+      ) begin
+        @(posedge vif.clk_i);
+      end
+      if (consumer.consumer_reads.size() < reads + 2) begin
+        $fatal(1, "tb_writer: cycle %0d: no consumer-index poll with the ring full", cycle);
+      end
+      if (vif.ring_full !== 1'b1) $fatal(1, "tb_writer: ring_full_o low with the ring full");
+      last_read   = consumer.consumer_reads[$];
+      flush_cycle = last_read + longint'(offsets[round]);
+      if (flush_cycle <= cycle + 1) begin
+        $fatal(1, "tb_writer: cycle %0d: flush for cycle %0d scheduled too late", cycle,
+               flush_cycle);
+      end
+      exposed = consumer.exposed;
+      writes  = sram.write_count;
+      // Every block of this stream is exposed; the model expects no other.
+      cbm_dpi_stream_stop(model);
+      stream_flush_cycle = flush_cycle;
+      flush_at = flush_cycle;
+      while (flush_at != 0) @(posedge vif.clk_i);
+      for (int unsigned waited = 0; waited < DONE_LIMIT && flush_pending; waited++) begin
+        @(posedge vif.clk_i);
+      end
+      if (flush_pending) begin
+        $fatal(
+            1,
+            "tb_writer: cycle %0d: flush of cycle %0d not done at once with the ring full (the stream waits for a poll or a slot)",
+            cycle, flush_cycle);
+      end
+      latency = flush_done_cycle - flush_cycle;
+      if (latency > max_latency) max_latency = latency;
+      reads_after = 0;
+      foreach (consumer.consumer_reads[index]) begin
+        if (consumer.consumer_reads[index] >= flush_cycle) reads_after++;
+      end
+      if (reads_after != 0) during_read++;
+      else while_waiting++;
+      wait_cycles(200);
+      if (consumer.exposed != exposed || sram.write_count != writes) begin
+        $fatal(1, "tb_writer: cycle %0d: %0d blocks exposed, %0d words written after the flush",
+               cycle, consumer.exposed - exposed, sram.write_count - writes);
+      end
+      if (consumer.unexposed_words() != 0) begin
+        $fatal(1, "tb_writer: cycle %0d: %0d ring words written outside exposed blocks", cycle,
+               consumer.unexposed_words());
+      end
+      consumer.final_check();
+      if (vif.streaming !== 1'b0) $fatal(1, "tb_writer: cycle %0d: still streaming", cycle);
+      $display(
+          "tb_writer: stream_flush_full: round %0d: flush %0d cycles after a consumer-index read, done %0d cycles later, %0d reads after it",
+          round, offsets[round], latency, reads_after);
+      // The consumer releases every slot: the stream has ended, no block follows.
+      consumer.hold = 1'b0;
+      for (
+          int unsigned waited = 0; waited < 4000 && consumer.consumed != consumer.exposed; waited++
+      ) begin
+        @(posedge vif.clk_i);
+      end
+      if (consumer.consumed != consumer.exposed) $fatal(1, "tb_writer: slots not released");
+      wait_cycles(2 * BLOCK_CYCLES);
+      if (consumer.exposed != exposed || sram.write_count != writes || vif.streaming !== 1'b0) begin
+        $fatal(1, "tb_writer: cycle %0d: the stream went on after its flush once slots were free",
+               cycle);
+      end
+      stream_flush_cycle = 0;
+    end
+    // A counted stream after the flushed ones: again from counter 0, exactly its blocks.
+    base = consumer.exposed;
+    check_rate = 1'b1;
+    stream(2);
+    wait_exposed(base + 2, 3 * BLOCK_CYCLES);
+    wait_cycles(2 * BLOCK_CYCLES);
+    check_rate = 1'b0;
+    if (consumer.exposed != base + 2 || vif.streaming !== 1'b0) begin
+      $fatal(1, "tb_writer: stream of 2 after the flushes exposed %0d blocks, streaming %b",
+             consumer.exposed - base, vif.streaming);
+    end
+    if (flush_dones != ROUNDS || during_read == 0 || while_waiting == 0) begin
+      $fatal(1, "tb_writer: %0d flushes done of %0d; %0d met a consumer-index read, %0d the wait",
+             flush_dones, ROUNDS, during_read, while_waiting);
+    end
+    $display(
+        "tb_writer: stream_flush_full: %0d flushes with the ring full (%0d around a read, %0d in the wait), done at most %0d cycles after the request, %0d stream blocks checked",
+        ROUNDS, during_read, while_waiting, max_latency, stream_blocks);
+  endtask
+
+  // Endless stream, grant always high: flushes timed to the cycle around the producer-index
+  // grant of stream block k (k = 0..2), derived from the block's first payload grant at one
+  // word per cycle, and around the cycle the next block would begin (the gap between blocks
+  // is measured on a first stream). Every block whose first payload word was loaded into the
+  // request register in or before the flush's cycle is completed; no block begun later
+  // (check_stream); the stream ends, flush done pulses, nothing is written after it; each
+  // case starts a new stream from counter 0.
+  task test_stream_flush_gap();
+    localparam int unsigned PASSES = 2;
+    localparam int unsigned BLOCK_SPREAD = 3;
+    localparam int unsigned QUIET_CYCLES = 400;
+    localparam int unsigned MEASURED = 4;
+    int unsigned cases = 0;
+    int unsigned completed = 0;
+    int unsigned ended = 0;
+    int offsets[$];
+    longint unsigned gap;
+    int unsigned stream_start;
+    sram.set_grant(100, 1);
+    check_rate   = 1'b1;
+    // Gap from a block's producer-index grant to the next block's first word, on a stream
+    // flushed in the middle of a block (that block completes, none follows).
+    stream_start = stream_load_log.size();
+    stream(0);
+    wait_exposed(MEASURED, (MEASURED + 1) * (BLOCK_CYCLES + 64));
+    gap = 0;
+    for (int unsigned index = stream_start + 1; index < stream_load_log.size(); index++) begin
+      longint unsigned this_gap = stream_load_log[index] - stream_expose_log[index-1];
+      if (gap == 0 || this_gap < gap) gap = this_gap;
+    end
+    wait_cycles(BLOCK_CYCLES / 2);
+    stream_flush_cycle = cycle + 2;
+    flush_at = stream_flush_cycle;
+    while (flush_at != 0) @(posedge vif.clk_i);
+    flush_wait();
+    cbm_dpi_stream_stop(model);
+    stream_flush_cycle = 0;
+    if (consumer.exposed != MEASURED + 1) begin
+      $fatal(1, "tb_writer: flush in the middle of block %0d: %0d blocks exposed", MEASURED,
+             consumer.exposed);
+    end
+    // Offsets from the producer-index grant: the grant's neighbourhood and that of the next
+    // block's first word.
+    for (int offset = -3; offset <= 3; offset++) offsets.push_back(offset);
+    for (int offset = int'(gap) - 3; offset <= int'(gap) + 2; offset++) begin
+      if (offset > 3) offsets.push_back(offset);
+    end
+    $display("tb_writer: stream_flush_gap: next block's first word %0d cycles after the grant",
+             gap);
+    for (int unsigned pass = 0; pass < PASSES; pass++) begin
+      foreach (offsets[offset_index]) begin
+        int offset = offsets[offset_index];
+        int unsigned flush_block = (offset_index + pass) % BLOCK_SPREAD;
+        int unsigned base = consumer.exposed;
+        int unsigned blocks;
+        longint unsigned since;
+        longint unsigned first_grant;
+        longint unsigned grant_cycle;
+        longint unsigned flush_cycle;
+        longint unsigned writes;
+        int unsigned stream_before = stream_blocks;
+        since = cycle;
+        stream(0);
+        wait_cycles(2);
+        if (vif.streaming !== 1'b1) begin
+          $fatal(1, "tb_writer: cycle %0d: streaming_o low in a stream", cycle);
+        end
+        if (flush_block > 0) begin
+          wait_exposed(base + flush_block, (flush_block + 1) * BLOCK_CYCLES + 200);
+          since = stream_exposed_cycle;
+        end
+        wait_first_payload(base + flush_block, since, first_grant);
+        // One word per cycle from the first payload word to the producer-index write.
+        grant_cycle = first_grant + BLOCK_CYCLES - 1;
+        flush_cycle = longint'(longint'(grant_cycle) + offset);
+        stream_flush_cycle = flush_cycle;
+        flush_at = flush_cycle;
+        while (flush_at != 0) @(posedge vif.clk_i);
+        flush_wait();
+        cbm_dpi_stream_stop(model);
+        writes = sram.write_count;
+        wait_cycles(QUIET_CYCLES);
+        if (sram.write_count != writes || vif.streaming !== 1'b0) begin
+          $fatal(1, "tb_writer: cycle %0d: %0d words written after the flush, streaming %b", cycle,
+                 sram.write_count - writes, vif.streaming);
+        end
+        blocks = consumer.exposed - base;
+        if (blocks < flush_block + 1) begin
+          $fatal(1, "tb_writer: flush in cycle %0d: stream block %0d, in progress, not completed",
+                 flush_cycle, flush_block);
+        end
+        if (stream_blocks - stream_before != blocks) begin
+          $fatal(1, "tb_writer: %0d blocks exposed in a stream, %0d of them stream blocks", blocks,
+                 stream_blocks - stream_before);
+        end
+        if (blocks == flush_block + 2) completed++;
+        else ended++;
+        $display(
+            "tb_writer: stream_flush_gap: flush at grant%s%0d of block %0d (cycle %0d): %0d blocks, last one's first word loaded in cycle %0d (%0d from the flush), flush done in cycle %0d",
+            offset < 0 ? "" : "+", offset, flush_block, flush_cycle, blocks, stream_first_load,
+            longint'(stream_first_load) - longint'(flush_cycle), flush_done_cycle);
+        stream_flush_cycle = 0;
+        cases++;
+      end
+    end
+    check_rate = 1'b0;
+    if (late_stream_blocks != 0) begin
+      $fatal(1, "tb_writer: %0d of %0d flushes were followed by a stream block begun after them",
+             late_stream_blocks, cases);
+    end
+    if (cases != PASSES * offsets.size() || flush_dones != cases + 1) begin
+      $fatal(1, "tb_writer: %0d flushes done in %0d cases", flush_dones, cases);
+    end
+    if (completed == 0 || ended == 0) begin
+      $fatal(
+          1,
+          "tb_writer: the sweep did not reach both sides: %0d cases completed the next block, %0d ended before it",
+          completed, ended);
+    end
+    $display(
+        "tb_writer: stream_flush_gap: %0d flushes, %0d completed the next block, %0d ended the stream before it, %0d stream blocks checked",
+        cases, completed, ended, stream_blocks);
   endtask
 
   // Random contents in the ring and control words, random inputs during reset, then normal

@@ -29,14 +29,20 @@ clock                                400 MHz on ASAP7, no negative setup or     
 CI                                   lint, test, elab within 10 minutes         ``.ci/run``
 ==================================== ========================================== ===================
 
+``make synth-timing`` gives an early view of the clock target: the layout flow's synthesis and
+a setup check of its netlist at the slow corner, with an ideal clock and no wires. It is no
+substitute for ``make pnr``.
+
 Reference models
 ----------------
 
-The C reference model (``model/``) is written from this specification alone: baseline tracker,
-IIR sections and peak detector (per channel, sample by sample), block packer (records and
-drop events in, blocks with headers and CRCs out), and command decoder (mailbox image in,
-reply words, status and side effects out). The testbenches call it over DPI-C; small C
-drivers run it stand-alone, and the SciPy cross-check drives it from Python.
+The C reference model (``model/``) is written from this specification alone: baseline
+tracker, IIR sections and peak detector (per channel, sample by sample), block packer
+(records and drop events in, blocks with headers and CRCs out), and command decoder (mailbox
+image in, reply words, status and side effects out). The testbenches call it over DPI-C; a
+small C driver runs the datapath model stand-alone, C selftests check the datapath and
+block-packer models against worked examples, and the SciPy cross-check drives the datapath
+model from Python.
 
 Testbench parts
 ---------------

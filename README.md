@@ -19,6 +19,7 @@ stops with an error when a tool it needs is missing.
 make venv               # Python environment for the py tests in build/venv (NumPy, SciPy)
 make lint test elab     # the checks CI runs
 .ci/run                 # CI: checks the tools, make venv, then make lint test elab
+make synth-timing       # layout-flow synthesis and slow-corner setup check (needs FLOW_HOME)
 ```
 
 - `make lint`: `verilator --lint-only -Wall` and `slang` (warnings are errors) over
@@ -31,6 +32,10 @@ make lint test elab     # the checks CI runs
 - `make elab`: Yosys reads `rtl/synth.f` through `read_slang` with top `cedar_daq`, runs
   `hierarchy -check`, `proc` and `flatten`, and fails on any latch, combinational loop,
   undriven or multiply driven net. The RAM macro is a black box (`rtl/macros/`).
+- `make synth-timing`: the OpenROAD flow's synthesis of `cedar_daq` for ASAP7
+  (`flow/config.mk`, `constraints/cedar_daq.sdc`) into `build/timing/`, then OpenSTA at the
+  slow corner on the netlist (ideal clock, no wires): worst setup slack per path group and per
+  unit; fails on negative slack. Takes about five minutes.
 - `TOP=<module>` (with `PARAMS="NAME=VALUE ..."`) points lint and elab at one module, for
   example `make elab TOP=cedar_ram_1r1w PARAMS="DEPTH=384 WIDTH=40"`.
 
@@ -55,16 +60,20 @@ it is reported on its own line and not counted as failed.
 | `rtl/macros/` | port-only black box of the macro for elaboration |
 | `rtl/lint/` | project-wide Verilator waivers |
 | `tb/` | one folder per bench (`tb_<bench>`, `files.f`), shared classes in `tb/common/`, `tests.list` per bench|
-| `model/` | C reference model and its DPI-C glue |
+| `model/` | C reference model (`model/*.c`), its DPI-C glue (`model/dpi/`), selftests and a stand-alone driver (`model/tools/`) |
+| `tests/python/` | py tests: model selftest, SciPy `lfilter` cross-check |
+| `constraints/` | timing constraints (`cedar_daq.sdc`) |
+| `flow/` | OpenROAD flow settings for ASAP7 and the synthesis timing check |
 | `scripts/` | test runner, Python requirements |
 
 ## Lint waivers
 
 A waiver sits on the line it concerns, as `// verilator lint_off RULE` with its reason after
-it, and is closed with `lint_on`. Two project-wide Verilator waivers live in
-`rtl/lint/verilator.vlt`, each with its reason: unused constants of the shared package, and
+it, and is closed with `lint_on`. Three project-wide Verilator waivers live in
+`rtl/lint/verilator.vlt`, each with its reason: unused constants of the shared package,
 `rst_ni` sampled by the `disable iff` of concurrent assertions in modules whose flops use it
-as an asynchronous reset. slang runs with `-Wextra -Werror`; unused signals are left to
+as an asynchronous reset, and the reset synchronizer's output flop driving asynchronous
+resets. slang runs with `-Wextra -Werror`; unused signals are left to
 Verilator.
 
 ## Configuration
@@ -92,6 +101,61 @@ Verilator.
 | `long_pulse_limit` | 4096 | 2 .. 65535 samples |
 | `max_reads` | 4 | 1 .. 4 outstanding reads |
 
+## Tests
+
+`make test` runs every test of the `tb/<bench>/tests.list` files. Expected values come from the
+C reference model in `model/` (datapath, block packer, command decoder) or, for timing and
+protocol checks, from references the benches write from the specification. Every bench starts
+from random initial state and runs with the design's assertions on.
+
+| bench | DUT | tests | what they check and measure |
+|---|---|---|---|
+| `sync`, `ram` | wrappers | 3 + 3 | synchronizer and reset-synchronizer latency against edge-counting models; RAM against an array model, read and write of one address in one cycle |
+| `capture` | strobe generator, sample capture (16, 6 and 1 channels) | 4 | strobe phase, 48-bit timestamp including its segment carries and wrap (bench-side preset), capture edge, slot order, resets in operation |
+| `dp` | one channel datapath | 17 + 2 py | every stage output of every slot and every record against the model; DC steps and the baseline re-seed, pulses of both polarities, amplitude sweep (prints effective bits against the 12-bit target), over-range codes, simultaneous pulses, coefficient change mid-pulse and on all channels, long pulse, run gating, reset in operation, throughput (samples in and out), timestamp wrap; py: model selftest, SciPy `lfilter` cross-check against the specification's bound |
+| `arbiter` | memory arbiter | 6 | round robin, no switch while waiting, read limit, in-order routing, stray `rvalid` |
+| `writer`, `writer_small` | merge, staging, block writer, arbiter (default and a small configuration) | 20 + 15 | blocks against the block-packer model: one word per cycle with grant high (prints words per cycle), random grant withholding (order, no partial exposure), grant withheld until staging fills (whole-record drops, flag and count), ring full and poll spacing, stream with a count and until stop, stop with a partial block, flush timeout, span limit, merge order and merge-FIFO drops, a flush during a stream (ring full, and swept around the gap between two blocks), reset in operation |
+| `cmd` | command controller | 16 | every opcode, echo lengths, every unassigned opcode, bad sync, bad lengths with recovery, refusals, bank hold rule, doorbell overrun, counters and their carries, reset in operation, random command mixes, against the command model |
+| `spi` | SPI master with the three part models | 5 | frames to each part, read turnaround, sampling at the rising edge (strict part model), SCLK period against `sclk_div`, refused preselection byte, resets |
+| `top` | `cedar_daq` (default and a 13-channel configuration) | 29 | end to end with the payload-computer model, SRAM model, SPI part models and scoreboard: echo, stream, full rate on all channels (samples in and processed, zero dropped, records bit-exact), simultaneous pulses, coefficient change mid-pulse, SPI read and write, refused byte, bad commands and recovery, grant withheld until staging fills, ring full, reset in operation, random initial state, random mix of commands and pulses, timestamp carry |
+
+Measured figures, from `make test` (logs in `build/sim/logs/`): the datapath keeps at least
+13.2 effective bits from 4 codes up (target 12); with all four slots busy every sample in has
+its output; the full-rate top-level test processes every sample of 16 channels and matches
+4491 of 4491 records with the model; the block writer issues 1025 words in 1025 cycles with
+grant always high (target one word per cycle). `make synth-timing` (layout-flow synthesis,
+slow corner, ideal clock, no wires) gave a worst setup slack of +818 ps at 2500 ps on 79,404
+cells; placement and routing have not been run.
+
 ## Known issues
 
-None recorded yet.
+- `make pnr` (placement, routing, both corners, gate-level test) does not exist yet; the
+  400 MHz target is checked only after synthesis by `make synth-timing`, without wires, clock
+  tree or hold analysis.
+- `make coverage`, `make formal` and `make mutants` do not exist yet; the specification's
+  cover points are exercised by the tests listed above but not measured.
+- Timestamp recovery (specification, Record layout): the header's block timestamp is derived
+  from the current time and the first record's low 32 bits, which is exact only while a
+  record spends less than 2^32 sample periods (42.9 s) between its maximum and leaving
+  staging; a memory that withholds grant, or a consumer that keeps the ring full, for that
+  long makes it ambiguous.
+- Baseline re-seed (specification, Baseline tracker): a real pulse longer than
+  `long_pulse_limit` re-seeds the tracker at the pulse level; when the pulse ends the tracker
+  freezes again for up to `long_pulse_limit` samples, during which the channel detects no
+  pulses. A pulse near the threshold that reaches the limit may be reported as an ordinary
+  record rather than a long pulse, because the filters lag the tracker.
+- Not simulated, too long to reach: saturation of the 32-bit status counters, the 48-bit
+  sample counter and the 16-bit gap count. Ring sizes above 8 blocks, `flush_timeout` at the
+  top level and fewer than 8 channels at the top level are not tested (the writer and capture
+  benches cover the timeout and small channel counts at unit level).
+- When merge-FIFO drops and staging drops fall in one burst, the benches check the drop
+  counts by bounds, because the specification lets the gap flag land on a record accepted
+  before the dropped one.
+- A doorbell edge during the reply interrupt pulse is not tested on its own.
+- Verilator 5.052 workarounds in the benches and assertions: a field of the packed `cfg_t`
+  passed straight into a class constructor can carry stray upper bits, so benches copy fields
+  into typed locals and the SRAM model masks addresses to 24 bits; `$past`/`$stable` of a
+  signal declared inside a generate loop share one history across iterations, so such
+  assertions sample module-level arrays.
+- The capture bench presets the timestamp through a hierarchical write and turns all
+  assertions off for three edges around each preset.

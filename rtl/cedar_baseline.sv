@@ -67,40 +67,36 @@ module cedar_baseline #(
   // Side-band: rank 1 is the stage's first register, rank RANKS its output. The ring closes
   // from rank RANKS back to the stage input, where the same slot's next sample arrives.
   // -------------------------------------------------------------------------------------
-  logic              tick_q      [1:RANKS];
-  logic              valid_q     [1:RANKS];
-  logic [SLOT_W-1:0] slot_q      [1:RANKS];
-  logic              run_q       [1:RANKS];
-  logic              over_range_q[1:RANKS];
-  logic              apply_q     [1:RANKS];
+  typedef struct packed {
+    logic              tick;
+    logic              valid;
+    logic [SLOT_W-1:0] slot;
+    logic              run;
+    logic              over_range;
+    logic              apply;
+  } sideband_t;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int rank = 1; rank <= RANKS; rank++) begin
-        tick_q[rank]       <= 1'b0;
-        valid_q[rank]      <= 1'b0;
-        slot_q[rank]       <= '0;
-        run_q[rank]        <= 1'b0;
-        over_range_q[rank] <= 1'b0;
-        apply_q[rank]      <= 1'b0;
-      end
-    end else begin
-      tick_q[1]       <= tick_i;
-      valid_q[1]      <= valid_i;
-      slot_q[1]       <= slot_i;
-      run_q[1]        <= run_i;
-      over_range_q[1] <= over_range_i;
-      apply_q[1]      <= apply_i;
-      for (int rank = 2; rank <= RANKS; rank++) begin
-        tick_q[rank]       <= tick_q[rank-1];
-        valid_q[rank]      <= valid_q[rank-1];
-        slot_q[rank]       <= slot_q[rank-1];
-        run_q[rank]        <= run_q[rank-1];
-        over_range_q[rank] <= over_range_q[rank-1];
-        apply_q[rank]      <= apply_q[rank-1];
-      end
-    end
+  sideband_t sideband_in;
+  sideband_t sideband_q  [1:RANKS];
+
+  always_comb begin
+    sideband_in.tick       = tick_i;
+    sideband_in.valid      = valid_i;
+    sideband_in.slot       = slot_i;
+    sideband_in.run        = run_i;
+    sideband_in.over_range = over_range_i;
+    sideband_in.apply      = apply_i;
   end
+
+  cedar_dp_sideband #(
+      .RANKS     (RANKS),
+      .sideband_t(sideband_t)
+  ) u_sideband (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .sideband_i(sideband_in),
+      .rank_o    (sideband_q)
+  );
 
   // -------------------------------------------------------------------------------------
   // Active configuration per slot. The marked sample copies its slot's shadow values as it
@@ -206,9 +202,9 @@ module cedar_baseline #(
   logic signed        [  POL_W-1:0] polarized;
 
   always_comb begin
-    shift_use    = active_shift_q[slot_q[1]];
-    guard_use    = active_guard_q[slot_q[1]];
-    negative_use = active_negative_q[slot_q[1]];
+    shift_use    = active_shift_q[sideband_q[1].slot];
+    guard_use    = active_guard_q[sideband_q[1].slot];
+    negative_use = active_negative_q[sideband_q[1].slot];
     // |dev| > G as dev > G or dev + G < 0, side by side: no negation ahead of a compare.
     above_guard  = r1_deviation_q > $signed({1'b0, guard_use});
     guard_sum    = POL_W'(r1_deviation_q) + $signed({2'b00, guard_use});
@@ -262,7 +258,7 @@ module cedar_baseline #(
 
   always_comb begin
     base_sum = $signed({2'b00, r2_base_use_q}) + SUM_W'(r2_step_q);
-    reseed    = valid_q[2] && r2_seeded_q && r2_pulse_q && r2_over_last_q;
+    reseed    = sideband_q[2].valid && r2_seeded_q && r2_pulse_q && r2_over_last_q;
     base_keep = reseed ? {r2_sample_q, FRAC_ZERO} : r2_base_use_q;
     if (r2_polarized_q > CORR_MAX) begin
       corrected = DEV_W'(CORR_MAX);
@@ -315,7 +311,7 @@ module cedar_baseline #(
   logic                 seeded_next;
 
   always_comb begin
-    holdoff_use = active_holdoff_q[slot_q[3]];
+    holdoff_use = active_holdoff_q[sideband_q[3].slot];
     // The sum lies between b_use and x << 12, so this never acts; it keeps b from wrapping.
     if (r3_base_sum_q[SUM_W-1]) begin
       base_sat = '0;
@@ -324,8 +320,8 @@ module cedar_baseline #(
     end else begin
       base_sat = r3_base_sum_q[BASE_W-1:0];
     end
-    seeded_next = r3_seeded_q || valid_q[3];
-    if (!valid_q[3]) begin
+    seeded_next = r3_seeded_q || sideband_q[3].valid;
+    if (!sideband_q[3].valid) begin
       // No sample: b_use is b here, and the state is kept.
       base_next = r3_base_keep_q;
       hold_next = r3_hold_q;
@@ -367,12 +363,12 @@ module cedar_baseline #(
     end
   end
 
-  assign tick_o       = tick_q[RANKS];
-  assign valid_o      = valid_q[RANKS];
-  assign slot_o       = slot_q[RANKS];
-  assign run_o        = run_q[RANKS];
-  assign over_range_o = over_range_q[RANKS];
-  assign apply_o      = apply_q[RANKS];
+  assign tick_o       = sideband_q[RANKS].tick;
+  assign valid_o      = sideband_q[RANKS].valid;
+  assign slot_o       = sideband_q[RANKS].slot;
+  assign run_o        = sideband_q[RANKS].run;
+  assign over_range_o = sideband_q[RANKS].over_range;
+  assign apply_o      = sideband_q[RANKS].apply;
   assign corrected_o  = corrected_q;
 
   // -------------------------------------------------------------------------------------
@@ -382,12 +378,13 @@ module cedar_baseline #(
   // Recursion alignment: the state entering with a sample is that slot's own, written four
   // cycles earlier.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   tick_i && tick_q[RANKS] |-> slot_i == slot_q[RANKS])
+                   tick_i && sideband_q[RANKS].tick |-> slot_i == sideband_q[RANKS].slot)
   else $error("cedar_baseline: ring misaligned, state returns to another slot");
 
   // The slot sequence steps by one modulo 4 in every cycle once slots are ticking.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   tick_q[2] |-> tick_q[1] && slot_q[1] == slot_q[2] + SLOT_W'(1))
+                   sideband_q[2].tick |->
+                   sideband_q[1].tick && sideband_q[1].slot == sideband_q[2].slot + SLOT_W'(1))
   else $error("cedar_baseline: slot sequence broken");
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_switch_check
@@ -399,7 +396,7 @@ module cedar_baseline #(
           active_holdoff_q[slot],
           active_negative_q[slot]
         }
-    ) |-> apply_q[1] && slot_q[1] == SLOT_W'(slot))
+    ) |-> sideband_q[1].apply && sideband_q[1].slot == SLOT_W'(slot))
     else $error("cedar_baseline: configuration switched off a sample boundary");
   end
 
@@ -421,7 +418,7 @@ module cedar_baseline #(
   // A re-seed takes the sample itself, which entered three cycles before, as the new
   // baseline and clears both counters.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   valid_q[3] && r3_reseed_q |-> base_next == {$past(
+                   sideband_q[3].valid && r3_reseed_q |-> base_next == {$past(
       sample_i, 3
   ), FRAC_ZERO} && hold_next == '0 && over_next == '0)
   else $error("cedar_baseline: re-seed did not restart the tracker");

@@ -57,40 +57,36 @@ module cedar_iir_section #(
   // Side-band: rank 1 is the stage's first register, rank RANKS its output. The ring closes
   // from rank RANKS back to the stage input, where the same slot's next sample arrives.
   // -------------------------------------------------------------------------------------
-  logic              tick_q      [1:RANKS];
-  logic              valid_q     [1:RANKS];
-  logic [SLOT_W-1:0] slot_q      [1:RANKS];
-  logic              run_q       [1:RANKS];
-  logic              over_range_q[1:RANKS];
-  logic              apply_q     [1:RANKS];
+  typedef struct packed {
+    logic              tick;
+    logic              valid;
+    logic [SLOT_W-1:0] slot;
+    logic              run;
+    logic              over_range;
+    logic              apply;
+  } sideband_t;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int rank = 1; rank <= RANKS; rank++) begin
-        tick_q[rank]       <= 1'b0;
-        valid_q[rank]      <= 1'b0;
-        slot_q[rank]       <= '0;
-        run_q[rank]        <= 1'b0;
-        over_range_q[rank] <= 1'b0;
-        apply_q[rank]      <= 1'b0;
-      end
-    end else begin
-      tick_q[1]       <= tick_i;
-      valid_q[1]      <= valid_i;
-      slot_q[1]       <= slot_i;
-      run_q[1]        <= run_i;
-      over_range_q[1] <= over_range_i;
-      apply_q[1]      <= apply_i;
-      for (int rank = 2; rank <= RANKS; rank++) begin
-        tick_q[rank]       <= tick_q[rank-1];
-        valid_q[rank]      <= valid_q[rank-1];
-        slot_q[rank]       <= slot_q[rank-1];
-        run_q[rank]        <= run_q[rank-1];
-        over_range_q[rank] <= over_range_q[rank-1];
-        apply_q[rank]      <= apply_q[rank-1];
-      end
-    end
+  sideband_t sideband_in;
+  sideband_t sideband_q  [1:RANKS];
+
+  always_comb begin
+    sideband_in.tick       = tick_i;
+    sideband_in.valid      = valid_i;
+    sideband_in.slot       = slot_i;
+    sideband_in.run        = run_i;
+    sideband_in.over_range = over_range_i;
+    sideband_in.apply      = apply_i;
   end
+
+  cedar_dp_sideband #(
+      .RANKS     (RANKS),
+      .sideband_t(sideband_t)
+  ) u_sideband (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .sideband_i(sideband_in),
+      .rank_o    (sideband_q)
+  );
 
   // -------------------------------------------------------------------------------------
   // Active coefficient per slot. The marked sample copies its slot's shadow value as it
@@ -235,13 +231,13 @@ module cedar_iir_section #(
     end
   end
 
-  assign tick_o       = tick_q[RANKS];
-  assign valid_o      = valid_q[RANKS];
-  assign slot_o       = slot_q[RANKS];
+  assign tick_o       = sideband_q[RANKS].tick;
+  assign valid_o      = sideband_q[RANKS].valid;
+  assign slot_o       = sideband_q[RANKS].slot;
   assign filter_out_o = filter_q;
-  assign run_o        = run_q[RANKS];
-  assign over_range_o = over_range_q[RANKS];
-  assign apply_o      = apply_q[RANKS];
+  assign run_o        = sideband_q[RANKS].run;
+  assign over_range_o = sideband_q[RANKS].over_range;
+  assign apply_o      = sideband_q[RANKS].apply;
 
   // -------------------------------------------------------------------------------------
   // Assertions
@@ -250,19 +246,20 @@ module cedar_iir_section #(
   // Recursion alignment: the state entering with a sample is that slot's own, written four
   // cycles earlier.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   tick_i && tick_q[RANKS] |-> slot_i == slot_q[RANKS])
+                   tick_i && sideband_q[RANKS].tick |-> slot_i == sideband_q[RANKS].slot)
   else $error("cedar_iir_section: ring misaligned, state returns to another slot");
 
   // The slot sequence steps by one modulo 4 in every cycle once slots are ticking.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   tick_q[2] |-> tick_q[1] && slot_q[1] == slot_q[2] + SLOT_W'(1))
+                   sideband_q[2].tick |->
+                   sideband_q[1].tick && sideband_q[1].slot == sideband_q[2].slot + SLOT_W'(1))
   else $error("cedar_iir_section: slot sequence broken");
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_switch_check
     // A slot's active coefficient changes only as its marked sample enters the stage.
     assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
         active_coef_q[slot]
-    ) |-> apply_q[1] && slot_q[1] == SLOT_W'(slot))
+    ) |-> sideband_q[1].apply && sideband_q[1].slot == SLOT_W'(slot))
     else $error("cedar_iir_section: coefficient switched off a sample boundary");
   end
 
@@ -277,12 +274,12 @@ module cedar_iir_section #(
 
   // A cycle without a sample keeps the slot's state.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !valid_q[3] |-> filter_next == r3_filter_q)
+                   !sideband_q[3].valid |-> filter_next == r3_filter_q)
   else $error("cedar_iir_section: state changed without a sample");
 
   // A sample is multiplied by the coefficient active for its slot, a gap by zero.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   r1_coef_q == (valid_q[1] ? active_coef_q[slot_q[1]] : '0))
+                   r1_coef_q == (sideband_q[1].valid ? active_coef_q[sideband_q[1].slot] : '0))
   else $error("cedar_iir_section: multiply coefficient differs from the active copy");
 
 endmodule

@@ -89,50 +89,67 @@ module cedar_peak_detect #(
   // Side-band: rank 1 is the stage's first register, rank RANKS its output. Each field goes
   // as far as its last use; the ring closes from rank RANKS back to the stage input.
   // -------------------------------------------------------------------------------------
-  logic                               tick_q      [1:RANKS];
-  logic                               valid_q     [1:RANKS];
-  logic                  [SLOT_W-1:0] slot_q      [1:RANKS];
-  logic                               apply_q     [1:RANKS];
-  cedar_pkg::timestamp_t              ts_q        [    1:2];
-  logic                               over_range_q[    1:2];
-  logic                               run_q       [    1:3];
+  // The timestamp and over-range bit are last read by the state update in cycle 3, the run
+  // bit by the record gating in cycle 4.
+  localparam int unsigned UPDATE_RANKS = 2;
+  localparam int unsigned RUN_RANKS = 3;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int rank = 1; rank <= RANKS; rank++) begin
-        tick_q[rank]  <= 1'b0;
-        valid_q[rank] <= 1'b0;
-        slot_q[rank]  <= '0;
-        apply_q[rank] <= 1'b0;
-      end
-      for (int rank = 1; rank <= 2; rank++) begin
-        ts_q[rank]         <= '0;
-        over_range_q[rank] <= 1'b0;
-      end
-      for (int rank = 1; rank <= 3; rank++) begin
-        run_q[rank] <= 1'b0;
-      end
-    end else begin
-      tick_q[1]       <= tick_i;
-      valid_q[1]      <= valid_i;
-      slot_q[1]       <= slot_i;
-      apply_q[1]      <= apply_i;
-      ts_q[1]         <= ts_i;
-      over_range_q[1] <= over_range_i;
-      run_q[1]        <= run_i;
-      for (int rank = 2; rank <= RANKS; rank++) begin
-        tick_q[rank]  <= tick_q[rank-1];
-        valid_q[rank] <= valid_q[rank-1];
-        slot_q[rank]  <= slot_q[rank-1];
-        apply_q[rank] <= apply_q[rank-1];
-      end
-      ts_q[2]         <= ts_q[1];
-      over_range_q[2] <= over_range_q[1];
-      for (int rank = 2; rank <= 3; rank++) begin
-        run_q[rank] <= run_q[rank-1];
-      end
-    end
+  typedef struct packed {
+    logic              tick;
+    logic              valid;
+    logic [SLOT_W-1:0] slot;
+    logic              apply;
+  } sideband_t;
+
+  typedef struct packed {
+    cedar_pkg::timestamp_t ts;
+    logic                  over_range;
+  } update_sideband_t;
+
+  sideband_t        sideband_in;
+  sideband_t        sideband_q  [       1:RANKS];
+  update_sideband_t update_in;
+  update_sideband_t update_q    [1:UPDATE_RANKS];
+  logic             run_q       [   1:RUN_RANKS];
+
+  always_comb begin
+    sideband_in.tick     = tick_i;
+    sideband_in.valid    = valid_i;
+    sideband_in.slot     = slot_i;
+    sideband_in.apply    = apply_i;
+    update_in.ts         = ts_i;
+    update_in.over_range = over_range_i;
   end
+
+  cedar_dp_sideband #(
+      .RANKS     (RANKS),
+      .sideband_t(sideband_t)
+  ) u_sideband (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .sideband_i(sideband_in),
+      .rank_o    (sideband_q)
+  );
+
+  cedar_dp_sideband #(
+      .RANKS     (UPDATE_RANKS),
+      .sideband_t(update_sideband_t)
+  ) u_update_sideband (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .sideband_i(update_in),
+      .rank_o    (update_q)
+  );
+
+  cedar_dp_sideband #(
+      .RANKS     (RUN_RANKS),
+      .sideband_t(logic)
+  ) u_run_sideband (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .sideband_i(run_i),
+      .rank_o    (run_q)
+  );
 
   // -------------------------------------------------------------------------------------
   // Active threshold and enable bit per slot. The marked sample copies its slot's shadow
@@ -281,24 +298,24 @@ module cedar_peak_detect #(
     emit        = 1'b0;
     emit_long   = 1'b0;
     // A cycle without a sample keeps the state as it is.
-    if (valid_q[2]) begin
+    if (sideband_q[2].valid) begin
       case (r2_state_q)
         PEAK_IDLE: begin
           if (r2_above_q) begin
             state_next  = PEAK_ARMED;
             max_next    = r2_filtered_q;
-            max_ts_next = ts_q[2];
+            max_ts_next = update_q[2].ts;
             len_next    = LEN_FIRST;
-            ovr_next    = over_range_q[2];
+            ovr_next    = update_q[2].over_range;
           end
         end
         PEAK_ARMED: begin
           if (r2_above_q) begin
             len_next = r2_len_inc_q;
-            ovr_next = r2_ovr_q || over_range_q[2];
+            ovr_next = r2_ovr_q || update_q[2].over_range;
             if (r2_beats_max_q) begin
               max_next    = r2_filtered_q;
-              max_ts_next = ts_q[2];
+              max_ts_next = update_q[2].ts;
             end
             if (r2_at_limit_q) begin
               emit       = 1'b1;
@@ -375,8 +392,8 @@ module cedar_peak_detect #(
     end else begin
       peak = max_rounded[ROUND_SHIFT+:PEAK_W];
     end
-    rec_valid = r3_emit_q && valid_q[3] && run_q[3] && active_enable_q[slot_q[3]]
-        && SLOT_PRESENT[slot_q[3]];
+    rec_valid = r3_emit_q && sideband_q[3].valid && run_q[3] && active_enable_q[sideband_q[3].slot]
+        && SLOT_PRESENT[sideband_q[3].slot];
   end
 
   logic [PEAK_W-1:0] peak_q;
@@ -409,16 +426,16 @@ module cedar_peak_detect #(
   always_comb begin
     rec_o                                   = '0;
     rec_o.ts_low                            = max_ts_q[TS_LOW_W-1:0];
-    rec_o.channel                           = {DP_FIELD, slot_q[RANKS]};
+    rec_o.channel                           = {DP_FIELD, sideband_q[RANKS].slot};
     rec_o.flags[cedar_pkg::FLAG_OVER_RANGE] = ovr_q;
     rec_o.flags[cedar_pkg::FLAG_LONG_PULSE] = emit_long_q;
     rec_o.peak                              = peak_q;
   end
 
-  assign tick_o      = tick_q[RANKS];
-  assign valid_o     = valid_q[RANKS];
-  assign slot_o      = slot_q[RANKS];
-  assign apply_o     = apply_q[RANKS];
+  assign tick_o      = sideband_q[RANKS].tick;
+  assign valid_o     = sideband_q[RANKS].valid;
+  assign slot_o      = sideband_q[RANKS].slot;
+  assign apply_o     = sideband_q[RANKS].apply;
   assign rec_valid_o = rec_valid_q;
 
   // -------------------------------------------------------------------------------------
@@ -428,19 +445,20 @@ module cedar_peak_detect #(
   // Recursion alignment: the state entering with a sample is that slot's own, written four
   // cycles earlier.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   tick_i && tick_q[RANKS] |-> slot_i == slot_q[RANKS])
+                   tick_i && sideband_q[RANKS].tick |-> slot_i == sideband_q[RANKS].slot)
   else $error("cedar_peak_detect: ring misaligned, state returns to another slot");
 
   // The slot sequence steps by one modulo 4 in every cycle once slots are ticking.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   tick_q[2] |-> tick_q[1] && slot_q[1] == slot_q[2] + SLOT_W'(1))
+                   sideband_q[2].tick |->
+                   sideband_q[1].tick && sideband_q[1].slot == sideband_q[2].slot + SLOT_W'(1))
   else $error("cedar_peak_detect: slot sequence broken");
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_switch_check
     // A slot's active threshold and enable change only as its marked sample enters.
     assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
         {active_threshold_q[slot], active_enable_q[slot]}
-    ) |-> apply_q[1] && slot_q[1] == SLOT_W'(slot))
+    ) |-> sideband_q[1].apply && sideband_q[1].slot == SLOT_W'(slot))
     else $error("cedar_peak_detect: threshold or enable switched off a sample boundary");
   end
 
@@ -455,7 +473,7 @@ module cedar_peak_detect #(
 
   // The threshold compare uses the value active for the sample's slot.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   r1_threshold_q == active_threshold_q[slot_q[1]])
+                   r1_threshold_q == active_threshold_q[sideband_q[1].slot])
   else $error("cedar_peak_detect: threshold differs from the active copy");
 
   // The upper clamp agrees with a compare of the rounded value against the field's range.

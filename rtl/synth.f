@@ -4,6 +4,7 @@ rtl/cedar_reset_sync.sv
 rtl/cedar_ram_1r1w.sv
 rtl/cedar_strobe_gen.sv
 rtl/cedar_sample_capture.sv
+rtl/cedar_dp_sideband.sv
 rtl/cedar_baseline.sv
 rtl/cedar_iir_section.sv
 rtl/cedar_peak_detect.sv

@@ -1,4 +1,5 @@
 rtl/cedar_pkg.sv
+rtl/cedar_dp_sideband.sv
 rtl/cedar_baseline.sv
 rtl/cedar_iir_section.sv
 rtl/cedar_peak_detect.sv

@@ -143,6 +143,7 @@ class dp_env;
   real res_sum_sq;
   real res_peak_sum;
   int res_count;
+  real res_ref_peaks[SLOTS][$];  // the exact filter's peak of each measured record, per slot
 
   function new(string name, virtual dp_if vif, dp_ctrl ctrl, dp_rng rng, int dp_index, int channels,
                int long_limit);
@@ -220,6 +221,7 @@ class dp_env;
     res_sum_sq = 0.0;
     res_peak_sum = 0.0;
     res_count = 0;
+    foreach (res_ref_peaks[slot]) res_ref_peaks[slot].delete();
   endfunction
 
   // True when every sample that entered at or before cycle mark has left and been checked.
@@ -453,6 +455,7 @@ class dp_env;
       res_sum_sq += relative * relative;
       res_peak_sum += entry.ref_peak;
       res_count++;
+      res_ref_peaks[entry.slot].push_back(entry.ref_peak);
     end
   endfunction
 

@@ -25,7 +25,8 @@ class dp_source;
   endfunction
 
   // Double-exponential pulse with its maximum of amp (rise < fall).
-  function void add_pulse(longint unsigned start, real amp, real rise, real fall, real frac);
+  static function dp_pulse_t make_pulse(longint unsigned start, real amp, real rise, real fall,
+                                        real frac);
     dp_pulse_t pulse;
     real t_peak;
     if (fall <= rise) fall = rise + 1.0;
@@ -38,7 +39,40 @@ class dp_source;
     pulse.flat = 0;
     pulse.norm = $exp(-t_peak / fall) - $exp(-t_peak / rise);
     pulse.span = 16.0 * fall;
+    return pulse;
+  endfunction
+
+  function void add(dp_pulse_t pulse);
     pulses.push_back(pulse);
+  endfunction
+
+  function void add_pulse(longint unsigned start, real amp, real rise, real fall, real frac);
+    add(make_pulse(start, amp, rise, fall, frac));
+  endfunction
+
+  // Samples from a double-exponential pulse's origin after which it stays below level codes:
+  // its tail is below |amp| exp(-t / fall) / norm.
+  static function real tail_length(dp_pulse_t pulse, real level);
+    real start_level = (pulse.amp < 0.0 ? -pulse.amp : pulse.amp) / pulse.norm;
+    return start_level > level ? pulse.fall * $ln(start_level / level) : 0.0;
+  endfunction
+
+  // Section 2's maximum for a double-exponential pulse alone, sampled as code_at samples it
+  // but neither rounded nor clipped, through the exact recursion of both IIR sections
+  // (k = k_code / 65536) from rest: the peak an ideal baseline tracker would let through.
+  static function real ideal_filtered_peak(dp_pulse_t pulse, int unsigned k1_code,
+                                           int unsigned k2_code);
+    real k1 = real'(k1_code) / 65536.0;
+    real k2 = real'(k2_code) / 65536.0;
+    real y1 = 0.0, y2 = 0.0, peak = 0.0;
+    for (int sample = 0; real'(sample) - pulse.frac <= pulse.span; sample ++) begin
+      real t = real'(sample) - pulse.frac;
+      real u = t < 0.0 ? 0.0 : pulse.amp * shape(pulse, t);
+      y1 = y1 + k1 * (u - y1);
+      y2 = y2 + k2 * (y1 - y2);
+      if (y2 > peak) peak = y2;
+    end
+    return peak;
   endfunction
 
   // Flat-topped pulse: rises to amp, holds for flat samples, decays.
@@ -92,7 +126,7 @@ class dp_source;
     return int'($floor(value + 0.5));
   endfunction
 
-  local function real shape(dp_pulse_t pulse, real t);
+  local static function real shape(dp_pulse_t pulse, real t);
     if (pulse.flat > 0) begin
       if (t < real'(pulse.flat)) return 1.0 - $exp(-t / pulse.rise);
       return (1.0 - $exp(

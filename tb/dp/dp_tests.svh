@@ -350,6 +350,14 @@ class dp_tests;
 
   // Peak resolution: pulses from 4 to 16000 codes through the reset coefficients; the rms
   // relative difference between the design's peak field and the peak of the exact filter.
+  // The baseline tracker must let every pulse through whole: with a guard of 2 codes a pulse's
+  // tail holds the tracker frozen for hundreds of samples, and a deviation that lasts the
+  // long-pulse limit re-seeds it (specification, Baseline tracker). So each pulse starts only
+  // after the previous one's tail has decayed to a quarter code and the tracker has settled
+  // (its hold-off, or a last freeze of up to the shorter long-pulse limit ending in a re-seed
+  // on the base line, and a time constant of its shift); then the tracker cannot re-seed before
+  // a pulse's filtered peak, and the exact filter's peak of each record lies within a code of
+  // the pulse's own ideal peak.
   task automatic test_amp_sweep();
     int unsigned amplitudes[] = '{
         4,
@@ -376,61 +384,114 @@ class dp_tests;
         16000
     };
     localparam int unsigned PULSES = 12;
-    localparam int unsigned SPACING = 500;
+    localparam real BASE = 200.0;  // base + 16000 stays below full scale: nothing clips
+    localparam int unsigned GUARD = 2;
+    localparam int unsigned HOLDOFF = 32;
+    localparam int unsigned SHIFT = 6;
+    localparam real RISE = 2.0;
+    localparam real FALL = 64.0;
+    localparam int unsigned JITTER = 40;  // pulse origins vary by up to this many samples
+    localparam real RESIDUAL = 0.25;  // codes left of a tail when the next pulse starts
+    // Rounding to integer codes (half a code through filters of unit DC gain and positive
+    // impulse response) plus the residual tails.
+    localparam real IDEAL_TOLERANCE = 1.0;
+    localparam int unsigned K1 = int'(cedar_pkg::COEF_RESET.k1);
+    localparam int unsigned K2 = int'(cedar_pkg::COEF_RESET.k2);
     real worst_bits = 1.0e9;
+    real worst_ideal = 0.0;
+    int unsigned settle = HOLDOFF + (1 << SHIFT);  // samples for the tracker after a tail
+    int unsigned shortest_limit = envs[0].long_limit;
+    foreach (envs[index])
+      if (envs[index].long_limit < int'(shortest_limit)) shortest_limit = envs[index].long_limit;
+    settle += shortest_limit;
     foreach (envs[index]) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (!envs[index].slot_valid(slot)) continue;
-        envs[index].write_cfg(slot, 1'b1, 1'b0, 6, 2, 32);
-        envs[index].src[slot].base  = 200.0;
+        envs[index].write_cfg(slot, 1'b1, 1'b0, SHIFT, GUARD, HOLDOFF);
+        envs[index].src[slot].base  = BASE;
         envs[index].src[slot].noise = 0.0;
       end
     end
     foreach (amplitudes[step]) begin
       int unsigned amp = amplitudes[step];
       int unsigned threshold = amp / 4 > 0 ? amp / 4 : 1;
+      int unsigned spacing = int'($ceil(
+          dp_source::tail_length(dp_source::make_pulse(0, real'(amp), RISE, FALL, 0.0), RESIDUAL)
+      )) + JITTER + settle;
       longint unsigned start;
+      longint unsigned rail_codes = 0;
       int pulses = 0;
       int count = 0;
       real sum_sq = 0.0, peak_sum = 0.0, rms, bits;
+      real ideal[][SLOTS][$] = new[envs.size()];
       foreach (envs[index])
       for (int slot = 0; slot < SLOTS; slot++)
-      if (envs[index].slot_valid(slot))
-        envs[index].write_coef(slot, int'(cedar_pkg::COEF_RESET.k1), int'(cedar_pkg::COEF_RESET.k2),
-                               threshold);
+      if (envs[index].slot_valid(slot)) envs[index].write_coef(slot, K1, K2, threshold);
       wait_writes_done();
-      wait_periods(SPACING);
-      foreach (envs[index]) envs[index].clear_resolution();
+      wait_periods(spacing);
+      foreach (envs[index]) begin
+        envs[index].clear_resolution();
+        rail_codes += envs[index].n_code_zero + envs[index].n_code_full;
+      end
       ctrl.measuring = 1'b1;
       start = now_ts() + 20;
       foreach (envs[index]) begin
         for (int slot = 0; slot < SLOTS; slot++) begin
           if (!envs[index].slot_valid(slot)) continue;
           for (int pulse = 0; pulse < PULSES; pulse++) begin
-            envs[index].src[slot].add_pulse(start + pulse * SPACING + longint'(rng.below(40)),
-                                            real'(amp), 2.0, 64.0, rng.uniform());
+            longint unsigned origin = start + longint'(pulse) * spacing;
+            dp_pulse_t this_pulse;
+            origin += longint'(rng.below(JITTER));
+            this_pulse = dp_source::make_pulse(origin, real'(amp), RISE, FALL, rng.uniform());
+            envs[index].src[slot].add(this_pulse);
+            ideal[index][slot].push_back(dp_source::ideal_filtered_peak(this_pulse, K1, K2));
             pulses++;
           end
         end
       end
-      wait_until_ts(start + PULSES * SPACING + 40);
+      wait_until_ts(start + PULSES * spacing + JITTER);
       drain();
       ctrl.measuring = 1'b0;
       foreach (envs[index]) begin
         sum_sq += envs[index].res_sum_sq;
         peak_sum += envs[index].res_peak_sum;
         count += envs[index].res_count;
+        rail_codes -= envs[index].n_code_zero + envs[index].n_code_full;
       end
+      require(rail_codes == 0, $sformatf("amplitude %0d: no code at a rail", amp));
       require(count == pulses, $sformatf(
               "amplitude %0d: %0d records for %0d pulses", amp, count, pulses));
+      foreach (envs[index]) begin
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          if (!envs[index].slot_valid(slot)) continue;
+          require(envs[index].res_ref_peaks[slot].size() == ideal[index][slot].size(), $sformatf(
+                  "amplitude %0d, %s slot %0d: one record per pulse", amp, envs[index].name, slot));
+          foreach (ideal[index][slot][pulse]) begin
+            real error = envs[index].res_ref_peaks[slot][pulse] - ideal[index][slot][pulse];
+            if (error < 0.0) error = -error;
+            if (error > worst_ideal) worst_ideal = error;
+            require(error <= IDEAL_TOLERANCE, $sformatf(
+                    "amplitude %0d, %s slot %0d, pulse %0d: exact filter peak %.3f, ideal %.3f",
+                    amp,
+                    envs[index].name,
+                    slot,
+                    pulse,
+                    envs[index].res_ref_peaks[slot][pulse],
+                    ideal[index][slot][pulse]
+                    ));
+          end
+        end
+      end
       rms  = $sqrt(sum_sq / count);
       bits = rms > 0.0 ? -$ln(rms) / $ln(2.0) : 99.0;
       if (bits < worst_bits) worst_bits = bits;
-      $display("amplitude %5d codes: %0d pulses, mean filtered peak %9.3f codes, rms error %.3e",
-               amp, count, peak_sum / count, rms);
-      $display("  of the peak, effective bits %6.2f (target %.0f) %s", bits, TARGET_BITS,
-               bits >= TARGET_BITS ? "ok" : "BELOW TARGET");
+      $display("amplitude %5d codes: %0d pulses %0d apart, mean filtered peak %9.3f codes,", amp,
+               count, spacing, peak_sum / count);
+      $display("  rms error %.3e of the peak, effective bits %6.2f (target %.0f) %s", rms, bits,
+               TARGET_BITS, bits >= TARGET_BITS ? "ok" : "BELOW TARGET");
     end
+    $display("pulses seen whole: exact filter peaks within %.3f codes of the ideal pulses'",
+             worst_ideal);
     finish();
     $display("worst effective bits over 4..16000 codes: %.2f (target %.0f)", worst_bits,
              TARGET_BITS);

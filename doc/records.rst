@@ -153,8 +153,8 @@ significant byte first. It is computed on the fly, one word per cycle, as the pa
 issued (in address order, so granted order).
 
 Event blocks hold up to ``RECORDS_PER_BLOCK`` = 508 records. ``T_H`` is the first record's
-full timestamp. A block is *open* from the first record taken into it until it closes. It
-closes when:
+full timestamp. A block is *open* from the cycle the writer places its first payload word
+into its request register until it closes. It closes when:
 
 * it holds 508 records (not padded);
 * the command controller requests a flush (stop);
@@ -168,13 +168,14 @@ nothing.
 Stream blocks (opcode 0x02): the payload is 1016 words of a 32-bit counter that starts at 0
 with each stream command and continues across blocks; header count 1016, flags stream, drop
 count 0, ``T_H`` the timestamp in the cycle the writer places the block's first payload word
-into its request register (the cycle before the word is on the port). The writer streams the
-commanded number of blocks (0: until stop). A flush during a stream completes the stream
-block in progress, one whose first payload word was placed into the writer's request
-register in or before the cycle of the flush request (it is never padded), and ends the
-stream; a flush while the writer waits for a free slot ends the stream at once, without
-another block (a consumer-index read already issued is answered first). Stream blocks use
-the same ring, slot check and exposure.
+into its request register (the cycle before the word is on the writer's memory-master port;
+the memory port may show it later, behind a waiting request of the command controller). The
+writer streams the commanded number of blocks (0: until stop). A flush during a stream
+completes the stream block in progress, one whose first payload word was placed into the
+writer's request register in or before the cycle of the flush request (it is never padded),
+and ends the stream; a flush while the writer waits for a free slot ends the stream at once,
+without another block (a consumer-index read already issued is answered first). Stream
+blocks use the same ring, slot check and exposure.
 
 Block writer (``cedar_block_writer``)
 -------------------------------------

@@ -647,6 +647,12 @@ module cedar_block_writer #(
     end
   end
 
+  // Waiting for a slot: polling, and the re-check that follows each consumer-index read, so
+  // the status flag stays up until CHECK finds a slot (or a flush ends the stream).
+  logic ring_wait;
+  assign ring_wait = (state_d == POLL_WAIT) || (state_d == POLL_READ) ||
+      (state_d == POLL_RESP) || (state_d == CHECK && ring_full_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flush_pend_q <= 1'b0;
@@ -665,7 +671,7 @@ module cedar_block_writer #(
       exposed_q    <= expose_granted;
       irq_count_q  <= irq_count_d;
       irq_q        <= (irq_count_d != '0);
-      ring_full_q  <= (state_d == POLL_WAIT) || (state_d == POLL_READ) || (state_d == POLL_RESP);
+      ring_full_q  <= ring_wait;
     end
   end
 

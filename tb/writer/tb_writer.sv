@@ -119,6 +119,10 @@ module tb_writer;
   assign cmd_if.rvalid = master_rsp[ARB_CMD].rvalid;
   assign cmd_if.rdata = master_rsp[ARB_CMD].rdata;
 
+  // The writer's request as it leaves the writer, before arbitration.
+  assign wif.wr_request = master_req[ARB_WRITER];
+  assign wif.wr_gnt = master_rsp[ARB_WRITER].gnt;
+
   assign port_if.req = port_req.req;
   assign port_if.we = port_req.we;
   assign port_if.addr = port_req.addr;

@@ -62,6 +62,7 @@ class writer_env;
   bit [NDP-1:0] burst_mask;
   int unsigned simul_periods;  // periods left in which every datapath emits in every slot
   int unsigned ts_lag_max;  // a record's maximum precedes its emission by up to this
+  int unsigned ts_lag_min;  // and by at least this
   longint unsigned ts_start;  // timestamp at reset release
   bit garbage_in_reset;  // random datapath and control inputs while in reset
   // Drop attribution: 1 where drops happen at the merge FIFOs (counted in time order), 0
@@ -114,12 +115,21 @@ class writer_env;
   longint unsigned exposed_pulse_cycle;
   int unsigned irq_run;
   longint unsigned rng_state;
+  // Cycle in which the writer first presented its latest write to each address on its own
+  // memory-master port. The request register drives that port, so the word was placed into
+  // the register in the cycle before. The memory port may show it later: the arbiter does
+  // not switch away from a command-controller request that waits for its grant.
+  longint unsigned writer_issue[cedar_addr_t];
+  bit writer_waiting;
 
   // ---- statistics ----
   longint unsigned emitted;
   longint unsigned accepted;
   longint unsigned missing;
   longint unsigned status_drops;
+  // Drops counted in or after the cycle of the last staging write: the next record accepted
+  // would carry them, so no header holds them yet.
+  longint unsigned drops_after_accept;
   longint unsigned header_drops;
   int unsigned drop_runs;
   int unsigned blocks_checked;
@@ -164,6 +174,7 @@ class writer_env;
     burst_mask = '0;
     simul_periods = 0;
     ts_lag_max = 40;
+    ts_lag_min = 0;
     ts_start = 0;
     garbage_in_reset = 1'b0;
     merge_mode = 1'b0;
@@ -229,6 +240,7 @@ class writer_env;
     staged.delete();
     missing_arrival.delete();
     last_accept = cycle;
+    writer_waiting = 1'b0;
     flush_pending = 1'b0;
     flush_at = 0;
     stream_flush_cycle = 0;
@@ -237,6 +249,7 @@ class writer_env;
     irq_run = 0;
     missing = 0;
     status_drops = 0;
+    drops_after_accept = 0;
     header_drops = 0;
     foreach (planned_slot[dp]) planned_slot[dp] = SLOTS;
   endfunction
@@ -304,6 +317,9 @@ class writer_env;
       $fatal(1, "tb_writer: cycle %0d: unknown record-path output", cycle);
     end
     status_drops += longint'(vif.drop_inc);
+    if (vif.stg_wr_valid) drops_after_accept = longint'(vif.drop_inc);
+    else drops_after_accept += longint'(vif.drop_inc);
+    watch_writer_request();
     if (vif.stg_wr_valid) on_accept(vif.stg_wr_data);
     if (vif.flush_done) on_flush_done();
     check_exposure_outputs();
@@ -375,7 +391,7 @@ class writer_env;
   protected function record_t new_record(int dp, int unsigned slot);
     record_t rec;
     wr_rec_t entry;
-    longint unsigned lag = rand32() % (ts_lag_max + 1);
+    longint unsigned lag = ts_lag_min + rand32() % (ts_lag_max - ts_lag_min + 1);
     if (lag > ts_cur) lag = ts_cur;
     rec = '0;
     rec.channel = CHANNEL_W'(dp * SLOTS + slot);
@@ -392,6 +408,27 @@ class writer_env;
     period_buf.push_back(entry);
     emitted++;
     return rec;
+  endfunction
+
+  // The writer's memory-master request: a write presented in a cycle that does not continue
+  // a request still waiting for its grant is a new one.
+  protected function void watch_writer_request();
+    if ($isunknown(vif.wr_request.req))
+      $fatal(1, "tb_writer: cycle %0d: writer request unknown", cycle);
+    if (vif.wr_request.req) begin
+      if (!writer_waiting && vif.wr_request.we) writer_issue[vif.wr_request.addr] = cycle;
+      writer_waiting = !vif.wr_gnt;
+    end else begin
+      writer_waiting = 1'b0;
+    end
+  endfunction
+
+  // Cycle in which the writer placed its latest write to addr into its request register.
+  function longint unsigned writer_load_cycle(cedar_addr_t addr);
+    if (!writer_issue.exists(addr)) begin
+      $fatal(1, "tb_writer: cycle %0d: no write to %06h issued by the writer", cycle, addr);
+    end
+    return writer_issue[addr] - 1;
   endfunction
 
   // The period's last slot has passed: its records join the stream in channel order.
@@ -551,14 +588,19 @@ class writer_env;
   protected function void check_event(cedar_block blk);
     int unsigned count = blk.words[HDR_COUNT];
     int unsigned records;
+    longint unsigned first_load;
     longint unsigned deadline;
     longint unsigned pad_cycle;
     event_blocks++;
-    deadline  = blk.first_payload.req_cycle + longint'(CFG.flush_timeout) * SLOTS;
-    pad_cycle = 0;
+    // The block opens when the writer takes its first record: the cycle it places the first
+    // payload word into its request register. Its timeout and padding are timed on the
+    // writer's own port, where the first word shows one cycle after that load.
+    first_load = writer_load_cycle(blk.address + cedar_addr_t'(HEADER_WORDS));
+    deadline   = first_load + 1 + longint'(CFG.flush_timeout) * SLOTS;
+    pad_cycle  = 0;
     if (count < RECORDS_PER_BLOCK) begin
       // Padding starts when the block closes.
-      pad_cycle = sram.last_write[blk.address+cedar_addr_t'(HEADER_WORDS+2*count)].req_cycle;
+      pad_cycle = writer_load_cycle(blk.address + cedar_addr_t'(HEADER_WORDS + 2 * count)) + 1;
     end
     if (count == RECORDS_PER_BLOCK) begin
       records = RECORDS_PER_BLOCK;
@@ -611,7 +653,7 @@ class writer_env;
       $fatal(1, "tb_writer: block %0d exposed with header count %0d; %0d records staged",
              blk.block_number, count, staged.size());
     end
-    if (staged[0].ts_full[31:0] > ts_at(blk.first_payload.req_cycle) % (64'h1 << 32)) begin
+    if (staged[0].ts_full[31:0] > ts_at(first_load) % (64'h1 << 32)) begin
       wrap_blocks++;
     end
     for (int unsigned index = 0; index < records; index++) feed_record(staged.pop_front());
@@ -622,11 +664,11 @@ class writer_env;
   endfunction
 
   // Stream blocks: T_H is the timestamp in the cycle the writer places the first payload
-  // word into its request register, the cycle before the word is on the port.
+  // word into its request register, the cycle before the word is on the writer's port (the
+  // memory port may show it later, behind a command-controller request).
   protected function void check_stream(cedar_block blk);
     stream_blocks++;
-    // The first payload word enters the request register the cycle before it is on the port.
-    stream_first_load = blk.first_payload.req_cycle - 1;
+    stream_first_load = writer_load_cycle(blk.address + cedar_addr_t'(HEADER_WORDS));
     stream_exposed_cycle = blk.exposed_cycle;
     stream_load_log.push_back(stream_first_load);
     stream_expose_log.push_back(stream_exposed_cycle);
@@ -636,7 +678,7 @@ class writer_env;
           "tb_writer: ERROR: stream block %0d begun after the flush: first payload word loaded in cycle %0d, flush requested in cycle %0d",
           blk.block_number, stream_first_load, stream_flush_cycle);
     end
-    if (cbm_dpi_stream_block(model, ts_at(blk.first_payload.req_cycle - 1)) == 0) begin
+    if (cbm_dpi_stream_block(model, ts_at(stream_first_load)) == 0) begin
       $fatal(1, "tb_writer: stream block %0d exposed with no stream block due", blk.block_number);
     end
   endfunction
@@ -799,16 +841,24 @@ class writer_env;
       $fatal(1, "tb_writer: %0d staged records and %0d expected blocks never exposed",
              staged.size(), cbm_dpi_pending(model));
     end
-    if (expected.size() != 0 || period_buf.size() != 0) begin
-      $display(
-          "tb_writer: missing %0d, drop outputs %0d, first left %08h arrival %0d, last accept %0d",
-          missing, status_drops, expected[0].word0, expected[0].arrival, last_accept);
-      $fatal(1, "tb_writer: %0d emitted records neither written nor followed by a later one",
-             expected.size() + period_buf.size());
+    if (period_buf.size() != 0 || vif.merge_empty !== 1'b1) begin
+      $fatal(1, "tb_writer: record path not drained: %0d records of an open period, merge empty %b",
+             period_buf.size(), vif.merge_empty);
     end
-    if (status_drops != missing || header_drops != missing) begin
-      $fatal(1, "tb_writer: %0d records missing, drop outputs counted %0d, headers %0d", missing,
-             status_drops, header_drops);
+    // Records emitted after the last one written to staging and never written were dropped
+    // too, long ago now that the record path has drained. Headers count the drops in the order
+    // they happened (a merge FIFO drops a later record at its arrival, before earlier ones are
+    // written to staging): all but those in or after the last staging write's cycle.
+    if (status_drops != missing + expected.size() ||
+        header_drops != status_drops - drops_after_accept) begin
+      if (expected.size() != 0) begin
+        $display("tb_writer: first record left %08h arrival %0d, last staging write at cycle %0d",
+                 expected[0].word0, expected[0].arrival, last_accept);
+      end
+      $fatal(
+          1,
+          "tb_writer: %0d records missing before the last staging write and %0d after it; drop outputs counted %0d (%0d since the last staging write), headers %0d",
+          missing, expected.size(), status_drops, drops_after_accept, header_drops);
     end
     if (consumer.unexposed_words() != 0) begin
       $fatal(1, "tb_writer: %0d ring words written outside exposed blocks",
@@ -919,6 +969,7 @@ class writer_env;
       "random_grant": test_random_grant();
       "withhold_fill": test_withhold_fill();
       "ring_full": test_ring_full();
+      "ring_full_flag": test_ring_full_flag();
       "stream_count": test_stream_count();
       "stream_stop": test_stream_stop();
       "stop_partial": test_stop_partial();
@@ -967,6 +1018,19 @@ class writer_env;
     end
     cmd_master.enable = 1'b0;
     flush();
+    // The rounds cross a wrap of the time base's low half but need not open a block just
+    // after it with a record from before it: one such block, directed. The time base jumps
+    // to a few periods past the next wrap; one record whose maximum lies before the wrap
+    // opens the block, so T_H's high half is the current one less one.
+    ts_set_value   = (((ts_cur >> 32) + 1) << 32) | 48'd5;
+    ts_set_pending = 1'b1;
+    wait_cycles(2 * SLOTS);
+    ts_lag_min = 10;
+    ts_lag_max = 40;
+    single_dp  = 0;
+    wait_cycles(2 * SLOTS);
+    ts_lag_min = 0;
+    flush();
     if (blocks_checked < 4) $fatal(1, "tb_writer: only %0d blocks", blocks_checked);
     if (wrap_blocks == 0) $fatal(1, "tb_writer: no block opened across a timestamp wrap");
     if (sram.withheld_cycles == 0) $fatal(1, "tb_writer: grant never withheld");
@@ -977,19 +1041,21 @@ class writer_env;
   task test_withhold_fill();
     sram.withhold_until = 1'b1;
     run_sources(900, 1500);
-    // Quiet before the grant returns, so that the drops end where the grant returns.
+    // Quiet from before the grant returns until staging has drained, so that every drop
+    // falls in the one overflow. Staging drains only once the writer takes records again:
+    // when the flush timeout closed the first block while grant was withheld, that is after
+    // the block's padding, header and producer write (a block's worth of cycles), then at a
+    // record per two cycles.
     sources_on = 1'b0;
     wait_cycles(100);
     sram.withhold_until = 1'b0;
-    run_sources(200, 4000);
+    wait_cycles(BLOCK_CYCLES + 2 * int'(CFG.staging_depth) + 100);
+    // A rate the writer sustains with margin, also while it pads a block closed by timeout.
+    run_sources(150, 4000);
     flush();
     if (missing < 500)
       $fatal(1, "tb_writer: only %0d records dropped with grant withheld", missing);
-    // One run, or two when a flush timeout closed the first block while grant was withheld
-    // (its padding then delays the drain once more).
-    if (drop_runs != 1 && !(drop_runs == 2 && timeout_blocks > 0)) begin
-      $fatal(1, "tb_writer: drops in %0d runs, expected one", drop_runs);
-    end
+    if (drop_runs != 1) $fatal(1, "tb_writer: drops in %0d runs, expected one", drop_runs);
     $display("tb_writer: withhold_fill: %0d records dropped while grant was withheld", missing);
   endtask
 
@@ -1022,6 +1088,65 @@ class writer_env;
     if (missing == 0) $fatal(1, "tb_writer: no drop with the ring full");
     $display("tb_writer: ring_full: %0d polls at the poll interval, %0d records dropped", polls,
              missing);
+  endtask
+
+  // ring_full_o (the status bit "ring full, writer waiting for a slot") in every cycle of a
+  // ring-full wait, across several consumer-index reads and the re-check after each, and low
+  // again once a released slot lets the next block begin.
+  task test_ring_full_flag();
+    localparam int unsigned POLLS = 4;
+    // From the exposure that fills the ring to the first consumer-index read: the ring check
+    // and the poll interval's first wait.
+    int unsigned settle = int'(CFG.poll_interval) + 32;
+    int unsigned window = POLLS * (int'(CFG.poll_interval) + 8);
+    int unsigned low_cycles = 0;
+    int unsigned reads;
+    int unsigned exposed;
+    int unsigned waited;
+    sram.set_grant(100, 1);
+    consumer.hold = 1'b1;
+    run_sources(450, 4000);
+    wait_exposed(int'(CFG.ring_blocks), 20000);
+    // Staging stays full: the writer has a block to begin throughout.
+    run_sources(450, settle);
+    reads = consumer.consumer_reads.size();
+    for (int unsigned index = 0; index < window; index++) begin
+      @(posedge vif.clk_i);
+      if (vif.ring_full !== 1'b1) begin
+        if (low_cycles == 0) begin
+          $display("tb_writer: cycle %0d: ring_full_o low with the ring full and records staged",
+                   cycle);
+        end
+        low_cycles++;
+      end
+    end
+    if (consumer.consumed != 0 || consumer.exposed != int'(CFG.ring_blocks)) begin
+      $fatal(1, "tb_writer: ring not held full (%0d exposed, %0d released)", consumer.exposed,
+             consumer.consumed);
+    end
+    if (consumer.consumer_reads.size() < reads + POLLS - 1) begin
+      $fatal(1, "tb_writer: %0d consumer-index reads in %0d cycles of a ring-full wait",
+             consumer.consumer_reads.size() - reads, window);
+    end
+    if (low_cycles != 0) begin
+      $fatal(1,
+             "tb_writer: ring_full_o low in %0d of %0d cycles while the writer waited for a slot",
+             low_cycles, window);
+    end
+    // A released slot: the next block begins and ring_full_o falls.
+    exposed = consumer.exposed;
+    consumer.hold = 1'b0;
+    waited = 0;
+    while (waited < 4 * int'(CFG.poll_interval) + 2000 && vif.ring_full !== 1'b0) begin
+      @(posedge vif.clk_i);
+      waited++;
+    end
+    if (vif.ring_full !== 1'b0) $fatal(1, "tb_writer: ring_full_o high after slots were released");
+    wait_exposed(exposed + 1, 4 * BLOCK_CYCLES);
+    flush();
+    $display(
+        "tb_writer: ring_full_flag: ring_full_o high in all %0d cycles of the wait (%0d consumer-index reads), low %0d cycles after the release",
+        window, consumer.consumer_reads.size() - reads, waited);
   endtask
 
   // Stream mode for a count: exactly that many blocks, one word per cycle, then nothing.

@@ -1,6 +1,7 @@
 // writer_if: the record-path and block-writer signals of the writer bench. The bench drives
 // the datapath outputs, the time base and the control pulses; it also watches the merge's
-// staging write side, which is where drops are decided.
+// staging write side, which is where drops are decided, and the writer's memory-master
+// request.
 interface writer_if #(
     parameter int unsigned NDP = 4
 ) (
@@ -31,5 +32,9 @@ interface writer_if #(
   logic                  [                  2:0] drop_inc;
   logic                                          merge_empty;
   logic                                          proto_err;
+  // The block writer's own memory-master request, watched: the arbiter may present a request
+  // to the memory port later than the writer issues it.
+  cedar_pkg::mem_req_t                           wr_request;
+  logic                                          wr_gnt;
 
 endinterface

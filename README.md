@@ -112,9 +112,9 @@ from random initial state and runs with the design's assertions on.
 |---|---|---|---|
 | `sync`, `ram` | wrappers | 3 + 3 | synchronizer and reset-synchronizer latency against edge-counting models; RAM against an array model, read and write of one address in one cycle |
 | `capture` | strobe generator, sample capture (16, 6 and 1 channels) | 4 | strobe phase, 48-bit timestamp including its segment carries and wrap (bench-side preset), capture edge, slot order, resets in operation |
-| `dp` | one channel datapath | 17 + 2 py | every stage output of every slot and every record against the model; DC steps and the baseline re-seed, pulses of both polarities, amplitude sweep (prints effective bits against the 12-bit target), over-range codes, simultaneous pulses, coefficient change mid-pulse and on all channels, long pulse, run gating, reset in operation, throughput (samples in and out), timestamp wrap; py: model selftest, SciPy `lfilter` cross-check against the specification's bound |
+| `dp` | one channel datapath | 20 + 2 py | every stage output of every slot and every record against the model; DC steps and the baseline re-seed, pulses of both polarities, amplitude sweep (prints effective bits against the 12-bit target), over-range codes, simultaneous pulses, coefficient change mid-pulse and on all channels, long pulse, run gating, reset in operation, throughput (samples in and out), timestamp wrap; py: model selftest, SciPy `lfilter` cross-check against the specification's bound |
 | `arbiter` | memory arbiter | 6 | round robin, no switch while waiting, read limit, in-order routing, stray `rvalid` |
-| `writer`, `writer_small` | merge, staging, block writer, arbiter (default and a small configuration) | 20 + 15 | blocks against the block-packer model: one word per cycle with grant high (prints words per cycle), random grant withholding (order, no partial exposure), grant withheld until staging fills (whole-record drops, flag and count), ring full and poll spacing, stream with a count and until stop, stop with a partial block, flush timeout, span limit, merge order and merge-FIFO drops, a flush during a stream (ring full, and swept around the gap between two blocks), reset in operation |
+| `writer`, `writer_small` | merge, staging, block writer, arbiter (default and a small configuration) | 24 + 20 | blocks against the block-packer model: one word per cycle with grant high (prints words per cycle), random grant withholding (order, no partial exposure), grant withheld until staging fills (whole-record drops, flag and count), ring full (poll spacing, the ring-full flag every cycle of the wait), stream with a count and until stop, stop with a partial block, flush timeout, span limit, merge order and merge-FIFO drops, a flush during a stream (ring full, and swept around the gap between two blocks), reset in operation |
 | `cmd` | command controller | 16 | every opcode, echo lengths, every unassigned opcode, bad sync, bad lengths with recovery, refusals, bank hold rule, doorbell overrun, counters and their carries, reset in operation, random command mixes, against the command model |
 | `spi` | SPI master with the three part models | 5 | frames to each part, read turnaround, sampling at the rising edge (strict part model), SCLK period against `sclk_div`, refused preselection byte, resets |
 | `top` | `cedar_daq` (default and a 13-channel configuration) | 29 | end to end with the payload-computer model, SRAM model, SPI part models and scoreboard: echo, stream, full rate on all channels (samples in and processed, zero dropped, records bit-exact), simultaneous pulses, coefficient change mid-pulse, SPI read and write, refused byte, bad commands and recovery, grant withheld until staging fills, ring full, reset in operation, random initial state, random mix of commands and pulses, timestamp carry |
@@ -143,7 +143,12 @@ cells; placement and routing have not been run.
   `long_pulse_limit` re-seeds the tracker at the pulse level; when the pulse ends the tracker
   freezes again for up to `long_pulse_limit` samples, during which the channel detects no
   pulses. A pulse near the threshold that reaches the limit may be reported as an ordinary
-  record rather than a long pulse, because the filters lag the tracker.
+  record rather than a long pulse, because the filters lag the tracker. The re-seed counts
+  consecutive samples beyond the guard of either sign, so at pulse rates where the input does
+  not come back within the guard between pulses (pile-up of tails) for `long_pulse_limit`
+  samples, the tracker re-seeds inside a pulse and that pulse's peak is reduced or lost; the
+  guard and the limit have to suit the pulse shape and rate (the datapath amplitude-sweep
+  stimulus showed it at a guard of 2 codes).
 - Not simulated, too long to reach: saturation of the 32-bit status counters, the 48-bit
   sample counter and the 16-bit gap count. Ring sizes above 8 blocks, `flush_timeout` at the
   top level and fewer than 8 channels at the top level are not tested (the writer and capture

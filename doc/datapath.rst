@@ -26,17 +26,17 @@ per pipeline cycle.
 Formats
 -------
 
-============================== ============= =========================================
-quantity                       format        width
-============================== ============= =========================================
-sample code ``x``              unsigned int  14 (0 .. 16383)
+============================== =============== =========================================
+quantity                       format          width
+============================== =============== =========================================
+sample code ``x``              unsigned int    14 (0 .. 16383)
 baseline ``b``                 unsigned Q14.12 26
-baseline-corrected ``d``       signed int    15
-filter input/state/output      signed Q15.12 27
-coefficient ``k``              unsigned Q0.16 16 (``k_code`` / 65536)
-threshold ``thr``              unsigned int  14
+baseline-corrected ``d``       signed int      15
+filter input/state/output      signed Q15.12   27
+coefficient ``k``              unsigned Q0.16  16 (``k_code`` / 65536)
+threshold ``thr``              unsigned int    14
 peak field                     unsigned Q14.10 24
-============================== ============= =========================================
+============================== =============== =========================================
 
 Baseline tracker (``cedar_baseline``)
 -------------------------------------

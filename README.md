@@ -120,12 +120,13 @@ from random initial state and runs with the design's assertions on.
 | `top` | `cedar_daq` (default and a 13-channel configuration) | 29 | end to end with the payload-computer model, SRAM model, SPI part models and scoreboard: echo, stream, full rate on all channels (samples in and processed, zero dropped, records bit-exact), simultaneous pulses, coefficient change mid-pulse, SPI read and write, refused byte, bad commands and recovery, grant withheld until staging fills, ring full, reset in operation, random initial state, random mix of commands and pulses, timestamp carry |
 
 Measured figures, from `make test` (logs in `build/sim/logs/`): the datapath keeps at least
-13.2 effective bits from 4 codes up (target 12); with all four slots busy every sample in has
-its output; the full-rate top-level test processes every sample of 16 channels and matches
-4491 of 4491 records with the model; the block writer issues 1025 words in 1025 cycles with
-grant always high (target one word per cycle). `make synth-timing` (layout-flow synthesis,
-slow corner, ideal clock, no wires) gave a worst setup slack of +818 ps at 2500 ps on 79,404
-cells; placement and routing have not been run.
+13.1 effective bits from 4 to 16000 codes on every registered seed of the amplitude sweep
+(target 12); with all four slots busy every sample in has its output; the full-rate
+top-level test processes every sample of 16 channels and matches 4491 of 4491 records with
+the model; the block writer issues 1025 words in 1025 cycles with grant always high (target
+one word per cycle). `make synth-timing` (layout-flow synthesis, slow corner, ideal clock,
+no wires) gave a worst setup slack of +818 ps at 2500 ps on 79,404 cells; placement and
+routing have not been run.
 
 ## Known issues
 

@@ -125,8 +125,9 @@ Measured figures, from `make test` (logs in `build/sim/logs/`): the datapath kee
 top-level test processes every sample of 16 channels and matches 4491 of 4491 records with
 the model; the block writer issues 1025 words in 1025 cycles with grant always high (target
 one word per cycle). `make synth-timing` (layout-flow synthesis, slow corner, ideal clock,
-no wires) gave a worst setup slack of +818 ps at 2500 ps on 79,404 cells; placement and
-routing have not been run.
+no wires) gave 77,393 cells and a worst setup slack of +672 ps at 2500 ps (a path from
+`mem_gnt_i` into the command controller; the worst register-to-register path, an IIR
+multiply, has +835 ps); placement and routing have not been run.
 
 ## Known issues
 

@@ -40,6 +40,10 @@ class top_pulse_source;
   int gap_min = 4;  // quiet periods after a random pulse before the next may start
   int unsigned rail_rate = 0;  // chance per sample of a lone rail code, in 1/65536
   bit rail_off[CH];  // channels that get no lone rail codes
+  // Quiet window per channel: no random pulse starts and no lone rail code in the sets of
+  // timestamps hush_from .. hush_until-1 (a pulse already started runs to its end).
+  longint unsigned hush_from[CH];
+  longint unsigned hush_until[CH];
 
   // Pulse in progress, per channel.
   local int position[CH];
@@ -70,6 +74,8 @@ class top_pulse_source;
       rate[ch] = 0;
       amp_min[ch] = 200;
       amp_max[ch] = 4000;
+      hush_from[ch] = 0;
+      hush_until[ch] = 0;
     end
     clear_pulses();
   endfunction
@@ -126,7 +132,11 @@ class top_pulse_source;
     endcase
   endfunction
 
-  local function bit [cedar_pkg::SAMPLE_W-1:0] next_code(int ch);
+  function bit hushed(int ch, longint unsigned ts);
+    return ts >= hush_from[ch] && ts < hush_until[ch];
+  endfunction
+
+  local function bit [cedar_pkg::SAMPLE_W-1:0] next_code(int ch, bit quiet_window);
     int value = baseline[ch];
     if (position[ch] >= 0) begin
       value += negative[ch] ? -pulse_value(ch) : pulse_value(ch);
@@ -137,7 +147,7 @@ class top_pulse_source;
       end
     end
     if (noise[ch] > 0) value += rng.range(-noise[ch], noise[ch]);
-    if (rail_rate != 0 && !rail_off[ch] && rng.chance(rail_rate)) begin
+    if (rail_rate != 0 && !rail_off[ch] && !quiet_window && rng.chance(rail_rate)) begin
       value = rng.range(0, 1) ? FULL_SCALE : 0;
       rail_codes++;
     end
@@ -159,14 +169,15 @@ class top_pulse_source;
     end
     for (int ch = 0; ch < CH; ch++) begin
       if (ch < int'(channels)) begin
+        bit quiet_window = hushed(ch, ts);
         if (position[ch] < 0) begin
           if (quiet[ch] > 0) quiet[ch]--;
-          else if (rate[ch] != 0 && rng.chance(rate[ch]))
+          else if (rate[ch] != 0 && !quiet_window && rng.chance(rate[ch]))
             start_pulse(ch, rng.range(amp_min[ch], amp_max[ch]), rng.range(rise_min, rise_max),
                         rng.range(fall_min, fall_max), rng.range(0, 1
                         ) ? SHAPE_EXPONENTIAL : SHAPE_TRIANGLE);
         end
-        codes[ch] = next_code(ch);
+        codes[ch] = next_code(ch, quiet_window);
       end else begin
         codes[ch] = '0;
       end

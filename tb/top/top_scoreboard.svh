@@ -77,6 +77,8 @@ class top_scoreboard;
   int unsigned gap_records;  // records in blocks with the gap flag
   int unsigned over_range_records;  // matched records with the over-range flag
   int unsigned long_records;  // matched records with the long-pulse flag
+  int unsigned model_long_records;  // records the model emitted with the long-pulse flag
+  longint unsigned model_long_emit_ts;  // period in which the model emitted the last of them
   // A grant withholding the test measures: from SRAM cycle mark_cycle, the records that reach
   // memory after it and precede the first drop after it were all held inside the chip
   // (staging and the writer) when that drop happened.
@@ -260,6 +262,10 @@ class top_scoreboard;
         rec.emit_ts = set.ts;
         rec.ts_full = set.ts - longint'(set.ts[31:0] - word1);
         expected.push_back(rec);
+        if (word0[24+cedar_pkg::FLAG_LONG_PULSE]) begin
+          model_long_records++;
+          model_long_emit_ts = set.ts;
+        end
         records_emitted++;
         period_records++;
       end

@@ -4,6 +4,16 @@
 class top_tests;
   localparam int unsigned CH = cedar_pkg::MAX_CHANNELS;
   localparam int unsigned IDLE_CHECK_CYCLES = 3000;
+  // full_rate's long pulse: its flat top, the periods it lasts beyond long_pulse_limit, and
+  // the quiet window of the other channels of its datapath around the long-pulse record.
+  localparam int LONG_PULSE_CHANNEL = 0;
+  localparam int LONG_PULSE_HEIGHT = 3000;
+  localparam int LONG_PULSE_RISE = 3;
+  localparam int LONG_PULSE_EXTRA = 200;
+  localparam int LONG_PULSE_GUARD = 4000;
+  localparam int LONG_PULSE_SHIFT = 15;
+  localparam longint unsigned LONG_HUSH_BEFORE = 100;
+  localparam longint unsigned LONG_HUSH_AFTER = 30;
 
   cedar_pkg::cfg_t cfg;
   top_env env;
@@ -202,6 +212,10 @@ class top_tests;
     longint unsigned delta;
     longint unsigned delta_lo;
     longint unsigned delta_hi;
+    longint unsigned long_start;
+    longint unsigned long_due;
+    int long_dp_first;
+    int long_dp_last;
     int unsigned run_periods = 6000;
     void'($value$plusargs("periods=%d", run_periods));
     env.watchdog_limit = 4 * run_periods + 120_000;
@@ -214,7 +228,8 @@ class top_tests;
     end
     begin
       top_reply reply;
-      pc.chan_cfg_cmd(0, chan_cfg_word(1'b1, 1'b0, 15, 4000, 32), reply);
+      pc.chan_cfg_cmd(LONG_PULSE_CHANNEL, chan_cfg_word(
+                      1'b1, 1'b0, LONG_PULSE_SHIFT, LONG_PULSE_GUARD, 32), reply);
       expect_status(reply, cedar_pkg::ST_OK);
     end
     // Two channels reach the rails: over-range codes in their records.
@@ -233,12 +248,29 @@ class top_tests;
     pc.run_cmd(run_reply);
     expect_status(run_reply, cedar_pkg::ST_OK);
     // One pulse longer than long_pulse_limit: a record with the long-pulse flag, none for
-    // its tail. A lone rail code would end it early, and a deviation beyond the guard for
-    // long_pulse_limit samples re-seeds the baseline first, so channel 0 gets a guard above
-    // the pulse and the slowest baseline shift.
-    source.rail_off[0] = 1'b1;
-    source.add_pulse(sb.captures + 100, 0, 3000, 3, int'(cfg.long_pulse_limit) + 200,
-                     top_pulse_source::SHAPE_FLAT);
+    // its tail. Its channel is positive-going, so the pulse stays inside the code range. A
+    // deviation beyond the guard for long_pulse_limit samples would re-seed the baseline and
+    // let the filtered value fall back before the detector counts long_pulse_limit samples,
+    // so the channel's guard lies above the flat top plus noise: the tracker never freezes
+    // or re-seeds on it and only creeps towards it with the slowest shift (at most an eighth
+    // of the height over the default limit), leaving the filtered value about ten times the
+    // threshold. A lone rail code would end the pulse early. The merge FIFOs of the shallow
+    // configuration drop under bursts of one datapath, so the other channels of the pulse's
+    // datapath start no pulse around the long-pulse record and its FIFO is empty when it
+    // arrives.
+    source.rail_off[LONG_PULSE_CHANNEL] = 1'b1;
+    long_start = sb.captures + 100;
+    long_due = long_start + longint'(cfg.long_pulse_limit);
+    long_dp_first = LONG_PULSE_CHANNEL - LONG_PULSE_CHANNEL % cedar_pkg::SLOTS_PER_DP;
+    long_dp_last = long_dp_first + cedar_pkg::SLOTS_PER_DP - 1;
+    if (long_dp_last >= int'(cfg.channels)) long_dp_last = int'(cfg.channels) - 1;
+    for (int ch = long_dp_first; ch <= long_dp_last; ch++) begin
+      if (ch == LONG_PULSE_CHANNEL) continue;
+      source.hush_from[ch]  = long_due - LONG_HUSH_BEFORE;
+      source.hush_until[ch] = long_due + LONG_HUSH_AFTER;
+    end
+    source.add_pulse(long_start, LONG_PULSE_CHANNEL, LONG_PULSE_HEIGHT, LONG_PULSE_RISE,
+                     int'(cfg.long_pulse_limit) + LONG_PULSE_EXTRA, top_pulse_source::SHAPE_FLAT);
     env.wait_periods(run_periods);
     pc.stop_cmd(stop_reply);
     expect_status(stop_reply, cedar_pkg::ST_OK);
@@ -263,6 +295,15 @@ class top_tests;
         "full_rate: records bit-exact with the C model: %0d of %0d (target all); max records in one period %0d; over-range %0d, long pulse %0d",
         sb.records_matched, sb.records_emitted, sb.max_records_per_period, sb.over_range_records,
         sb.long_records);
+    $display(
+        "full_rate: long pulse from period %0d (long_pulse_limit %0d): the model emitted %0d long-pulse records, the last in period %0d (quiet window of its datapath %0d..%0d)",
+        long_start, cfg.long_pulse_limit, sb.model_long_records, sb.model_long_emit_ts,
+        long_due - LONG_HUSH_BEFORE, long_due + LONG_HUSH_AFTER - 1);
+    if (sb.model_long_records == 0)
+      fail("the model emitted no long-pulse record: the stimulus did not reach the limit");
+    if (sb.model_long_emit_ts < long_due - LONG_HUSH_BEFORE ||
+        sb.model_long_emit_ts >= long_due + LONG_HUSH_AFTER)
+      fail("the long-pulse record fell outside the quiet window of its datapath");
     if (sb.over_range_records == 0 || sb.long_records == 0)
       fail("no over-range or no long-pulse record: the stimulus did not reach them");
     if (!shallow_merge() && (sb.records_dropped != 0 || sb.records_matched != sb.records_emitted))

@@ -117,12 +117,12 @@ from random initial state and runs with the design's assertions on.
 | `writer`, `writer_small` | merge, staging, block writer, arbiter (default and a small configuration) | 24 + 20 | blocks against the block-packer model: one word per cycle with grant high (prints words per cycle), random grant withholding (order, no partial exposure), grant withheld until staging fills (whole-record drops, flag and count), ring full (poll spacing, the ring-full flag every cycle of the wait), stream with a count and until stop, stop with a partial block, flush timeout, span limit, merge order and merge-FIFO drops, a flush during a stream (ring full, and swept around the gap between two blocks), reset in operation |
 | `cmd` | command controller | 16 | every opcode, echo lengths, every unassigned opcode, bad sync, bad lengths with recovery, refusals, bank hold rule, doorbell overrun, counters and their carries, reset in operation, random command mixes, against the command model |
 | `spi` | SPI master with the three part models | 5 | frames to each part, read turnaround, sampling at the rising edge (strict part model), SCLK period against `sclk_div`, refused preselection byte, resets |
-| `top` | `cedar_daq` (default and a 13-channel configuration) | 29 | end to end with the payload-computer model, SRAM model, SPI part models and scoreboard: echo, stream, full rate on all channels (samples in and processed, zero dropped, records bit-exact), simultaneous pulses, coefficient change mid-pulse, SPI read and write, refused byte, bad commands and recovery, grant withheld until staging fills, ring full, reset in operation, random initial state, random mix of commands and pulses, timestamp carry |
+| `top` | `cedar_daq` (default and a 13-channel configuration) | 30 | end to end with the payload-computer model, SRAM model, SPI part models and scoreboard: echo, stream, full rate on all channels (samples in and processed, zero dropped, records bit-exact), simultaneous pulses, coefficient change mid-pulse, SPI read and write, refused byte, bad commands and recovery, grant withheld until staging fills, ring full, reset in operation, random initial state, random mix of commands and pulses, timestamp carry |
 
 Measured figures, from `make test` (logs in `build/sim/logs/`): the datapath keeps at least
 13.1 effective bits from 4 to 16000 codes on every registered seed of the amplitude sweep
 (target 12); with all four slots busy every sample in has its output; the full-rate
-top-level test processes every sample of 16 channels and matches 4491 of 4491 records with
+top-level test processes every sample of 16 channels and matches 4425 of 4425 records with
 the model; the block writer issues 1025 words in 1025 cycles with grant always high (target
 one word per cycle). `make synth-timing` (layout-flow synthesis, slow corner, ideal clock,
 no wires) gave 77,393 cells and a worst setup slack of +672 ps at 2500 ps (a path from

@@ -67,17 +67,8 @@ module cedar_baseline #(
   // Side-band: rank 1 is the stage's first register, rank RANKS its output. The ring closes
   // from rank RANKS back to the stage input, where the same slot's next sample arrives.
   // -------------------------------------------------------------------------------------
-  typedef struct packed {
-    logic              tick;
-    logic              valid;
-    logic [SLOT_W-1:0] slot;
-    logic              run;
-    logic              over_range;
-    logic              apply;
-  } sideband_t;
-
-  sideband_t sideband_in;
-  sideband_t sideband_q  [1:RANKS];
+  cedar_pkg::stage_sideband_t sideband_in;
+  cedar_pkg::stage_sideband_t sideband_q  [1:RANKS];
 
   always_comb begin
     sideband_in.tick       = tick_i;
@@ -90,7 +81,7 @@ module cedar_baseline #(
 
   cedar_dp_sideband #(
       .RANKS     (RANKS),
-      .sideband_t(sideband_t)
+      .sideband_t(cedar_pkg::stage_sideband_t)
   ) u_sideband (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),

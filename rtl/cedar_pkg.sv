@@ -142,6 +142,17 @@ package cedar_pkg;
     chan_cfg_t            cfg;      // used when bank is BANK_CHAN
   } bank_wr_t;
 
+  // What every sample carries through the baseline tracker and the IIR sections besides its
+  // value (the peak detector keeps a subset).
+  typedef struct packed {
+    logic              tick;
+    logic              valid;
+    logic [SLOT_W-1:0] slot;
+    logic              run;
+    logic              over_range;
+    logic              apply;
+  } stage_sideband_t;
+
   // ---------------------------------------------------------------------------------------
   // Event records
   // ---------------------------------------------------------------------------------------

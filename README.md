@@ -127,7 +127,8 @@ the model; the block writer issues 1025 words in 1025 cycles with grant always h
 one word per cycle). `make synth-timing` (layout-flow synthesis, slow corner, ideal clock,
 no wires) gave 77,393 cells and a worst setup slack of +672 ps at 2500 ps (a path from
 `mem_gnt_i` into the command controller; the worst register-to-register path, an IIR
-multiply, has +835 ps); placement and routing have not been run.
+multiply, has +835 ps); placement and routing have not been run. `.ci/run` in a fresh clone,
+restricted to two cores, took 7 min 5 s for lint, 133 tests and elab (target 10 minutes).
 
 ## Known issues
 

@@ -43,7 +43,7 @@ class cedar_block_consumer;
   protected mailbox #(cedar_mem_access_t) producer_mbx;
   protected mailbox #(cedar_mem_access_t) consumer_mbx;
   protected longint unsigned reset_cycle;
-  protected longint unsigned rng_state;
+  protected cedar_rng_pkg::cedar_rng rng;
 
   function new(cedar_sram_model sram_model, cedar_addr_t ctrl_base_addr,
                cedar_addr_t ring_base_addr, int unsigned ring_slots, int unsigned seed);
@@ -56,19 +56,15 @@ class cedar_block_consumer;
     hold = 1'b0;
     verbose = 1'b0;
     block_check = null;
-    rng_state = 64'hD1B5_4A32_D192_ED03 ^ {32'h0, seed};
-    if (rng_state == 0) rng_state = 1;
+    rng = new(64'hD1B5_4A32_D192_ED03 ^ {32'h0, seed});
     released_cycle = new[ring_blocks];
-    producer_mbx   = sram.watch(ctrl_base + cedar_pkg::PRODUCER_OFFSET);
-    consumer_mbx   = sram.watch(ctrl_base + cedar_pkg::CONSUMER_OFFSET);
+    producer_mbx = sram.watch(ctrl_base + cedar_pkg::PRODUCER_OFFSET);
+    consumer_mbx = sram.watch(ctrl_base + cedar_pkg::CONSUMER_OFFSET);
     reset();
   endfunction
 
   function int unsigned rand32();
-    rng_state = rng_state ^ (rng_state >> 12);
-    rng_state = rng_state ^ (rng_state << 25);
-    rng_state = rng_state ^ (rng_state >> 27);
-    return 32'((rng_state * 64'h2545_F491_4F6C_DD1D) >> 32);
+    return rng.next32();
   endfunction
 
   // Payload computer restarts with the chip: indices 0, every slot free, nothing pending.

@@ -32,7 +32,7 @@ class cedar_mem_master;
   protected cedar_data_t wdata_q;
   protected bit in_reset;
   protected longint unsigned cycle;
-  protected longint unsigned rng_state;
+  protected cedar_rng_pkg::cedar_rng rng;
 
   function new(string master_name, virtual cedar_mem_if mem_vif, cedar_sram_model sram_model,
                int unsigned seed);
@@ -51,15 +51,11 @@ class cedar_mem_master;
     req_q = 1'b0;
     in_reset = 1'b0;
     cycle = 0;
-    rng_state = 64'hA076_1D64_78BD_642F ^ {32'h0, seed};
-    if (rng_state == 0) rng_state = 1;
+    rng = new(64'hA076_1D64_78BD_642F ^ {32'h0, seed});
   endfunction
 
   function int unsigned rand32();
-    rng_state = rng_state ^ (rng_state >> 12);
-    rng_state = rng_state ^ (rng_state << 25);
-    rng_state = rng_state ^ (rng_state >> 27);
-    return 32'((rng_state * 64'h2545_F491_4F6C_DD1D) >> 32);
+    return rng.next32();
   endfunction
 
   // Region written and read by this master only, and a region it only reads. Both get random

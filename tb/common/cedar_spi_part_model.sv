@@ -42,22 +42,12 @@ typedef struct packed {
   bit line;
 } spi_pins_t;
 
-// Seeded xorshift64* generator, so register contents depend only on the seed.
+// Seeded generator, so register contents depend only on the seed.
 // verilator lint_off DECLFILENAME
-// The three classes share one file, named for the part model, the main class.
-class cedar_spi_rng;
-  local longint unsigned state;
-
+// The classes share one file, named for the part model, the main class.
+class cedar_spi_rng extends cedar_rng_pkg::cedar_rng;
   function new(longint unsigned seed);
-    state = seed * 64'h9E37_79B9_7F4A_7C15 + 64'h2545_F491_4F6C_DD1D;
-    if (state == 0) state = 64'h1;
-  endfunction
-
-  function int unsigned next32();
-    state = state ^ (state >> 12);
-    state = state ^ (state << 25);
-    state = state ^ (state >> 27);
-    return 32'((state * 64'h2545_F491_4F6C_DD1D) >> 32);
+    super.new(seed * 64'h9E37_79B9_7F4A_7C15 + 64'h2545_F491_4F6C_DD1D);
   endfunction
 endclass
 // verilator lint_on DECLFILENAME

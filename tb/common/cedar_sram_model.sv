@@ -79,7 +79,7 @@ class cedar_sram_model;
   protected bit rvalid_driven;
   protected bit stray_driven;
   protected int unsigned strays_pending;
-  protected longint unsigned rng_state;
+  protected cedar_rng_pkg::cedar_rng rng;
 
   function new(virtual cedar_mem_if mem_vif, int unsigned seed);
     vif = mem_vif;
@@ -106,17 +106,13 @@ class cedar_sram_model;
     rvalid_driven = 1'b0;
     stray_driven = 1'b0;
     strays_pending = 0;
-    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ {32'h0, seed};
-    if (rng_state == 0) rng_state = 1;
+    rng = new(64'h9E37_79B9_7F4A_7C15 ^ {32'h0, seed});
   endfunction
 
   // xorshift64*: a private generator keeps the memory's randomness independent of the
   // other threads' $urandom streams.
   function int unsigned rand32();
-    rng_state = rng_state ^ (rng_state >> 12);
-    rng_state = rng_state ^ (rng_state << 25);
-    rng_state = rng_state ^ (rng_state >> 27);
-    return 32'((rng_state * 64'h2545_F491_4F6C_DD1D) >> 32);
+    return rng.next32();
   endfunction
 
   function int unsigned rand_range(int unsigned low, int unsigned high);

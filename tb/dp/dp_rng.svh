@@ -1,22 +1,9 @@
-// dp_rng: seeded xorshift64* generator, so every stimulus stream is fixed by +seed alone.
-class dp_rng;
-  local longint unsigned state;
-
+// dp_rng: the benches' seeded generator with the draws the datapath stimulus uses, so every
+// stimulus stream is fixed by +seed alone.
+class dp_rng extends cedar_rng_pkg::cedar_rng;
   function new(longint unsigned seed);
-    state = seed ^ 64'h9E37_79B9_7F4A_7C15;
-    if (state == 0) state = 64'd1;
+    super.new(seed ^ 64'h9E37_79B9_7F4A_7C15);
     repeat (8) void'(next64());
-  endfunction
-
-  function longint unsigned next64();
-    state ^= state >> 12;
-    state ^= state << 25;
-    state ^= state >> 27;
-    return state * 64'h2545_F491_4F6C_DD1D;
-  endfunction
-
-  function int unsigned next32();
-    return int'(next64() >> 32);
   endfunction
 
   // Uniform in 0 .. limit-1 (0 for a limit of 0).

@@ -1,6 +1,7 @@
 -f rtl/sim.f
 +incdir+tb/common
 +incdir+tb/top
+tb/common/cedar_rng_pkg.sv
 tb/common/cedar_mem_if.sv
 tb/common/cedar_spi_if.sv
 tb/common/cedar_tb_pkg.sv

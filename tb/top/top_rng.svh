@@ -1,24 +1,9 @@
-// top_rng: small seeded pseudo-random generator (xorshift64*), one per bench component, so a
-// test's stimulus depends only on its seed and not on the simulator's thread scheduling.
-class top_rng;
-  local longint unsigned state;
-
+// top_rng: the benches' seeded generator with the draws the top-level stimulus uses, one per
+// bench component, so a test's stimulus depends only on its seed, not on thread scheduling.
+class top_rng extends cedar_rng_pkg::cedar_rng;
   function new(longint unsigned seed);
-    state = seed * 64'h9E37_79B9_7F4A_7C15 + 64'h2545_F491_4F6C_DD1D;
-    if (state == 0) state = 64'h1;
+    super.new(seed * 64'h9E37_79B9_7F4A_7C15 + 64'h2545_F491_4F6C_DD1D);
     void'(next64());
-  endfunction
-
-  function longint unsigned next64();
-    state = state ^ (state >> 12);
-    state = state ^ (state << 25);
-    state = state ^ (state >> 27);
-    return state * 64'h2545_F491_4F6C_DD1D;
-  endfunction
-
-  function int unsigned next32();
-    longint unsigned value = next64();
-    return value[63:32];
   endfunction
 
   // Uniform in [low, high], both included.

@@ -7,6 +7,7 @@ rtl/cedar_block_writer.sv
 rtl/cedar_mem_arbiter.sv
 +incdir+tb/common
 +incdir+tb/writer
+tb/common/cedar_rng_pkg.sv
 tb/common/cedar_mem_if.sv
 tb/common/cedar_tb_pkg.sv
 tb/writer/writer_if.sv

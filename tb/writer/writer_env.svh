@@ -114,7 +114,7 @@ class writer_env;
   int unsigned exposed_pulses;
   longint unsigned exposed_pulse_cycle;
   int unsigned irq_run;
-  longint unsigned rng_state;
+  cedar_rng_pkg::cedar_rng rng;
   // Cycle in which the writer first presented its latest write to each address on its own
   // memory-master port. The request register drives that port, so the word was placed into
   // the register in the cycle before. The memory port may show it later: the arbiter does
@@ -154,7 +154,7 @@ class writer_env;
   function new(virtual writer_if #(WRITER_NDP) writer_vif, virtual cedar_mem_if port_vif,
                virtual cedar_mem_if cmd_vif, int unsigned seed);
     vif = writer_vif;
-    rng_state = 64'h6A09_E667_F3BC_C908 ^ {32'h0, seed};
+    rng = new(64'h6A09_E667_F3BC_C908 ^ {32'h0, seed});
     sram = new(port_vif, seed * 7 + 3);
     sram.max_outstanding = int'(CFG.max_reads);
     consumer = new(sram, CFG.ctrl_base, CFG.ring_base, int'(CFG.ring_blocks), seed * 11 + 5);
@@ -216,10 +216,7 @@ class writer_env;
   endfunction
 
   function int unsigned rand32();
-    rng_state = rng_state ^ (rng_state >> 12);
-    rng_state = rng_state ^ (rng_state << 25);
-    rng_state = rng_state ^ (rng_state >> 27);
-    return 32'((rng_state * 64'h2545_F491_4F6C_DD1D) >> 32);
+    return rng.next32();
   endfunction
 
   function int unsigned rand_range(int unsigned low, int unsigned high);

@@ -19,6 +19,7 @@ thesis, Universidad Autónoma de Madrid, 2013), cited below as *the reference th
    records
    commands
    spi
+   companions
    verification
 
 Conventions

@@ -71,6 +71,7 @@ package cedar_pkg;
     logic [MEM_DATA_W-1:0] rdata;
   } mem_rsp_t;
 
+  // cedar_daq's own masters on its arbiter; the arbiter takes any count as a parameter.
   localparam int unsigned ARB_MASTERS = 2;
   localparam int unsigned ARB_CMD = 0;  // command controller
   localparam int unsigned ARB_WRITER = 1;  // block writer
@@ -197,6 +198,10 @@ package cedar_pkg;
   // A block is closed once the current time is this many sample periods past its first
   // record, so every record timestamp lies within half the 32-bit range of the header's.
   localparam logic [TS_W-1:0] BLOCK_SPAN_LIMIT = 48'h0000_4000_0000;
+  // A record older than this (current timestamp minus its ts_low, in sample periods) when it
+  // reaches the head of staging is dropped and counted, so a block's first-record timestamp
+  // is always rebuilt exactly from the record's low 32 bits.
+  localparam logic [31:0] RECORD_AGE_LIMIT = 32'h4000_0000;
   localparam logic [31:0] CRC_POLY_REFLECTED = 32'hEDB8_8320;
   localparam logic [31:0] CRC_INIT = 32'hFFFF_FFFF;
   localparam logic [31:0] CRC_XOR_OUT = 32'hFFFF_FFFF;
@@ -231,7 +236,8 @@ package cedar_pkg;
     OP_RUN = 8'h05,
     OP_STOP = 8'h06,
     OP_STATUS = 8'h07,
-    OP_CHAN_CFG = 8'h08
+    OP_CHAN_CFG = 8'h08,
+    OP_REG = 8'h09
   } opcode_e;
 
   // Argument words each opcode takes (echo takes 0..MAX_ARGS).
@@ -242,6 +248,9 @@ package cedar_pkg;
   localparam logic [7:0] ARGS_STOP = 8'd0;
   localparam logic [7:0] ARGS_STATUS = 8'd0;
   localparam logic [7:0] ARGS_CHAN_CFG = 8'd2;
+  localparam logic [7:0] ARGS_REG = 8'd2;
+  // Register-access argument word 1: bit 31 write, bits 11:8 block number, bits 7:0 register.
+  localparam int unsigned REG_ARG_WRITE_BIT = 31;
   localparam int unsigned STATUS_REPLY_WORDS = 9;
 
   typedef enum logic [7:0] {
@@ -252,7 +261,9 @@ package cedar_pkg;
     ST_ERR_ARGS = 8'h04,
     ST_REFUSED_DEVICE = 8'h05,
     ST_REFUSED_CHANNEL = 8'h06,
-    ST_REFUSED_BUSY = 8'h07
+    ST_REFUSED_BUSY = 8'h07,
+    ST_REG_SLVERR = 8'h08,
+    ST_REG_TIMEOUT = 8'h09
   } status_e;
 
   // Bits of the status reply's state word.
@@ -267,6 +278,78 @@ package cedar_pkg;
   localparam int unsigned SPI_FRAME_W = 24;
   localparam int unsigned SPI_READ_BIT = 15;  // bit 7 of the instruction byte
   localparam int unsigned SYNC_STAGES = 2;
+
+  // ---------------------------------------------------------------------------------------
+  // Register port of the companion blocks (APB-style) and cedar_daq's register master
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned REG_ADDR_W = 8;  // register word address inside one block
+  localparam int unsigned REG_BLOCK_W = 4;  // block number, decoded by cedar_reg_decoder
+  localparam int unsigned REG_BUS_ADDR_W = REG_BLOCK_W + REG_ADDR_W;
+  localparam int unsigned REG_DATA_W = 32;
+  // Cycles cedar_daq waits for ready after the access phase starts before it gives up.
+  localparam int unsigned REG_TIMEOUT_CYCLES = 64;
+
+  // Setup phase: sel high, enable low; access phase: sel and enable high until ready. A slave
+  // decodes addr[REG_ADDR_W-1:0]; the decoder routes by the block number above it.
+  typedef struct packed {
+    logic                      sel;
+    logic                      enable;
+    logic                      write;
+    logic [REG_BUS_ADDR_W-1:0] addr;
+    logic [REG_DATA_W-1:0]     wdata;
+  } reg_req_t;
+
+  typedef struct packed {
+    logic                  ready;
+    logic [REG_DATA_W-1:0] rdata;
+    logic                  slverr;
+  } reg_rsp_t;
+
+  // Register 0 of every companion: identity and version, read-only.
+  localparam logic [REG_ADDR_W-1:0] REG_ID_ADDR = 8'h00;
+  localparam logic [15:0] BLOCK_ID_MAGIC = 16'hCEDA;
+  localparam logic [7:0] BLOCK_VERSION_1_0 = 8'h10;  // major in 7:4, minor in 3:0
+
+  // Block types: the low byte of block-header word 0, and byte 1 of a companion's identity.
+  localparam logic [7:0] BLOCK_TYPE_WAVE = 8'h03;
+  localparam logic [7:0] BLOCK_TYPE_COINC = 8'h04;
+  localparam logic [7:0] BLOCK_TYPE_PSD = 8'h05;
+  localparam logic [7:0] BLOCK_TYPE_TSYNC = 8'h06;
+  localparam logic [7:0] BLOCK_TYPE_TMR = 8'h07;  // identity only: the store writes no blocks
+
+  // ---------------------------------------------------------------------------------------
+  // Shared block writer: the settings of one instance (cedar_daq's come from its cfg_t)
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned REC_LEN_W = $clog2(PAYLOAD_WORDS + 1);
+
+  typedef struct packed {
+    logic [MEM_ADDR_W-1:0] ctrl_base;         // +0 producer index, +1 consumer index
+    logic [MEM_ADDR_W-1:0] ring_base;         // multiple of 1024
+    logic [8:0]            ring_blocks;       // power of two, 1..256
+    logic [15:0]           poll_interval;     // cycles between consumer-index reads, >= 1
+    logic [7:0]            irq_pulse_cycles;  // interrupt pulse length, 1..255
+    logic [31:0]           flush_timeout;     // sample periods; 0 disables
+    logic [7:0]            block_type;        // header word 0, bits 7:0, of record blocks
+    logic [REC_LEN_W-1:0]  max_record_words;  // longest record the source sends, 1..1016
+    logic                  stream_source;     // the counter source of stream mode is built
+  } writer_cfg_t;
+
+  // The writer needs only the ring and timing fields of cedar_daq's configuration.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic writer_cfg_t daq_writer_cfg(input cfg_t cfg);
+    // verilator lint_on UNUSEDSIGNAL
+    writer_cfg_t writer_cfg;
+    writer_cfg.ctrl_base        = cfg.ctrl_base;
+    writer_cfg.ring_base        = cfg.ring_base;
+    writer_cfg.ring_blocks      = cfg.ring_blocks;
+    writer_cfg.poll_interval    = cfg.poll_interval;
+    writer_cfg.irq_pulse_cycles = cfg.irq_pulse_cycles;
+    writer_cfg.flush_timeout    = cfg.flush_timeout;
+    writer_cfg.block_type       = BLOCK_TYPE_EVENT;
+    writer_cfg.max_record_words = REC_LEN_W'(RECORD_W / MEM_DATA_W);
+    writer_cfg.stream_source    = 1'b1;
+    return writer_cfg;
+  endfunction
 
   // Upper bound, in cycles, from a sample on a datapath input to its record on the output.
   localparam int unsigned STAGE_CYCLES = 4;

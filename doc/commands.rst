@@ -51,6 +51,9 @@ opcode command      arguments (N)                            reply payload
                                                              period, low, high (2)
 0x07   status       none (0)                                 9 counter words (below)
 0x08   channel cfg  channel, ``chan_cfg_t`` word (2)         apply timestamp low, high (2)
+0x09   reg          ``{write, 19'b0, block[3:0], reg[7:0]}`` read: the register's value (1);
+                    (bit 31 write, other bits ignored),      write: none
+                    write data (2)
 ====== ============ ======================================== ===================================
 
 Argument fields above their width are ignored (k in 15:0, threshold in 13:0, channel in 3:0
@@ -76,6 +79,13 @@ after the range check on the whole word, rw is bit 15 with 1 = read).
   then asks the block writer to flush, waits for ``flush_done``, and replies with the first
   stopped period's timestamp. Stop while streaming ends the stream after the block in
   progress. Stop while idle replies at once in the same way.
+* **reg** runs one transfer on the register master port (below): a write of word 2 to, or a
+  read of, register ``reg`` of block ``block`` (the system's register decoder routes the
+  block number, :doc:`companions`). ``ready`` with ``slverr`` low gives ``ST_OK``, with the
+  read data as the payload word on a read and no payload on a write; ``ready`` with
+  ``slverr`` high gives ``ST_REG_SLVERR`` and no payload; no ``ready`` within
+  ``REG_TIMEOUT_CYCLES`` access cycles ends the transfer and gives ``ST_REG_TIMEOUT`` and no
+  payload. Word 2 is always fetched, and ignored on a read.
 * **status** replies with the counters below: one snapshot of all counters, taken after the
   command word is read and before the reply is written; the two words of the 48-bit sample
   count come from the same cycle.
@@ -114,6 +124,8 @@ code   name                   meaning
 0x05   ``ST_REFUSED_DEVICE``  preselection byte with no device
 0x06   ``ST_REFUSED_CHANNEL`` channel at or beyond ``CFG.channels``
 0x07   ``ST_REFUSED_BUSY``    run while streaming, or stream while running or streaming
+0x08   ``ST_REG_SLVERR``      register access answered with slave error
+0x09   ``ST_REG_TIMEOUT``     register access not answered within ``REG_TIMEOUT_CYCLES``
 ====== ====================== ===========================================================
 
 Doorbell
@@ -139,13 +151,49 @@ staging or merge overflow                       whole records dropped, counted, 
 ring full                                       writer polls; records drop only at staging full
 ``rvalid`` with no read outstanding             counted, sticky state bit
 full-scale or zero sample code                  saturates, over-range flag in the record
-reset in operation                              every unit to its reset state; next doorbell works
+register access answered with ``slverr``        ``ST_REG_SLVERR``; the slave changed nothing
+register access with no ``ready`` in time       transfer ended, ``ST_REG_TIMEOUT``; a late ``ready``
+                                                is ignored
+reset in operation                              every unit to its reset state; register port idle;
+                                                next doorbell works
 =============================================== ==================================================
 
-Unit interface: ``cedar_cmd_ctrl #(CFG, req_t, rsp_t)``
--------------------------------------------------------
+Register master port
+--------------------
 
-Inputs and outputs besides clock, reset and the memory master ``mem_req_o``/``mem_rsp_i``:
+The controller is the one master of the companions' register ports (APB style, fields in
+:doc:`companions`, register port). Every field it drives comes from a register: ``write``
+and ``addr`` from bits 31 and 11:0 of argument word 1, ``wdata`` from argument word 2, held
+unchanged from the setup cycle to the end of the access phase. ``write``, ``addr`` and
+``wdata`` mean nothing while ``sel`` is low. One 0x09 command is one transfer:
+
+* the cycle after dispatch is the *setup* cycle: ``sel`` high, ``enable`` low;
+* the access phase follows: ``sel`` and ``enable`` high. The controller looks at ``ready``
+  (and with it ``rdata`` and ``slverr``) only in access cycles. The first access cycle with
+  ``ready`` high ends the transfer;
+* if ``ready`` is low in all of the first ``REG_TIMEOUT_CYCLES`` (64) access cycles, the
+  transfer ends after the last of them, with ``ST_REG_TIMEOUT``;
+* in the cycle after the transfer ends ``sel`` and ``enable`` are low; they stay low until
+  the next 0x09 command, so there is never a second transfer open and a ``ready`` arriving
+  late finds no access phase and is ignored. Then the reply is written as for every command.
+
+::
+
+   clk_i        _|‾|_|‾|_|‾|_|‾|_|‾|_|‾|_|‾|_
+   state           D   S   A   A   A   R   D dispatch, S setup, A access, R reply
+   reg_sel_o    _____|‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾|_______
+   reg_enable_o _________|‾‾‾‾‾‾‾‾‾‾‾|_______
+   reg_ready_i  _________________|‾‾‾|_______   taken in the third access cycle
+   reg_addr_o   xxxxxX===============Xxxxxxxx   held from setup to the end
+
+Both error statuses are command errors (status word 6). Reset in operation drops ``sel`` and
+``enable`` at once and abandons the transfer; no reply is written for it.
+
+Unit interface: ``cedar_cmd_ctrl #(CFG, req_t, rsp_t, reg_req_t, reg_rsp_t)``
+------------------------------------------------------------------------------
+
+Inputs and outputs besides clock, reset, the memory master ``mem_req_o``/``mem_rsp_i`` and
+the register master ``reg_req_o`` (``reg_req_t``)/``reg_rsp_i`` (``reg_rsp_t``):
 ``doorbell_i`` (synchronized); ``reply_irq_o``; SPI ``spi_start_o``, ``spi_frame_o[23:0]``,
 ``spi_busy_i``, ``spi_done_i``, ``spi_rdata_i[7:0]``; banks ``bank_wr_valid_o[NDP]``,
 ``bank_wr_o``, ``bank_busy_i[NDP][4]``, ``bank_applied_i[NDP]``, ``bank_applied_ts_i[NDP]``;

@@ -78,15 +78,38 @@ Register decoder (``cedar_reg_decoder``)
 
 ``cedar_reg_decoder #(BLOCKS, reg_req_t, reg_rsp_t)`` connects one master to ``BLOCKS``
 slaves (1 to 16). Block number ``b`` (address bits 11:8) below ``BLOCKS`` selects slave ``b``:
-only that slave sees ``sel``, and its response is returned. A block number at or above
-``BLOCKS`` is answered by the decoder itself in the first access cycle, with ``slverr``.
+only that slave sees ``sel`` and ``enable``, and its response is returned. A block number at
+or above ``BLOCKS`` is answered by the decoder itself in the first access cycle, with
+``ready`` and ``slverr`` high and ``rdata`` zero; no slave sees that transfer.
 The decoder is combinational on the request and the selected response (it adds no cycle).
+
+=============== ====== ================= ==================================================
+port            dir    type              meaning
+=============== ====== ================= ==================================================
+``clk_i``       in     logic             clock, for the decoder's assertions only
+``rst_ni``      in     logic             reset, for the decoder's assertions only
+``reg_req_i``   in     ``reg_req_t``     from the master (``cedar_daq``'s register port)
+``reg_rsp_o``   out    ``reg_rsp_t``     to the master
+``blk_req_o``   out    ``reg_req_t``     ``[BLOCKS]``: to slave ``b``; ``write``, ``addr``,
+                                         ``wdata`` as the master's, ``sel`` and ``enable``
+                                         only for the addressed slave
+``blk_rsp_i``   in     ``reg_rsp_t``     ``[BLOCKS]``: from slave ``b``
+=============== ====== ================= ==================================================
+
+A slave passes the whole 12-bit address on and decodes bits 7:0 only. While no transfer is
+open (``sel`` low) the decoder returns the response of the slave that the address names (or
+its own, with ``ready`` low); the master looks at a response only in access cycles, so that
+value means nothing.
 
 Register access from the console: opcode 0x09
 ---------------------------------------------
 
-``cedar_daq`` has a register master port (``reg_req_o``, ``reg_rsp_i``) and the opcode
-0x09, register access, with two argument words:
+``cedar_daq`` has a register master port and the opcode 0x09, register access. Inside, the
+command controller drives it as ``reg_req_o``/``reg_rsp_i`` (``reg_req_t``, ``reg_rsp_t``);
+at the top it is the plain ports ``reg_sel_o``, ``reg_enable_o``, ``reg_write_o``,
+``reg_addr_o[11:0]``, ``reg_wdata_o[31:0]``, ``reg_ready_i``, ``reg_rdata_i[31:0]``,
+``reg_slverr_i``, all synchronous to ``clk_i`` (:doc:`overview`, top-level ports). The
+outputs come from registers. The command has two argument words:
 
 ====== ==============================================================================
 word   contents
@@ -102,7 +125,8 @@ comes with ``slverr`` high, the reply is ``ST_REG_SLVERR`` with no payload. If `
 not come ``REG_TIMEOUT_CYCLES`` cycles after the access phase started, the controller ends the
 transfer (``sel`` and ``enable`` fall), replies ``ST_REG_TIMEOUT`` with no payload, and is
 ready for the next doorbell; a ``ready`` that arrives after that is ignored. Both error
-statuses count as command errors.
+statuses count as command errors. The cycle-level rules (setup, access, the timeout counted
+in access cycles) are in :doc:`commands`, register master port.
 
 Memory port and arbiter
 -----------------------
@@ -114,7 +138,40 @@ masters onto the one external port with the rules of :doc:`records`: round robin
 granularity (after an accepted request the next master in index order has priority), no
 switch while the presented request waits for grant, reads held back at ``MAX_READS``
 outstanding, read data routed in order through a tag FIFO, a stray ``rvalid`` reported.
-``cedar_daq`` keeps its own two-master instance.
+``cedar_daq`` keeps its own two-master instance, with ``MAX_READS`` = ``CFG.max_reads``.
+
+=============== ====== ============ =========================================================
+port            dir    type         meaning
+=============== ====== ============ =========================================================
+``clk_i``       in     logic        clock
+``rst_ni``      in     logic        reset (synchronized by the instantiating block)
+``m_req_i``     in     ``req_t``    ``[MASTERS]``: master ``m``'s request registers
+``m_rsp_o``     out    ``rsp_t``    ``[MASTERS]``: ``gnt`` only in the cycle its request is
+                                    accepted, ``rvalid`` only for its own reads, ``rdata``
+                                    the port's
+``port_req_o``  out    ``req_t``    the one external port
+``port_rsp_i``  in     ``rsp_t``    the one external port
+``proto_err_o`` out    logic        one-cycle pulse, the cycle after a stray ``rvalid``
+=============== ====== ============ =========================================================
+
+Rules, cycle by cycle:
+
+* A master is *eligible* when its ``req`` is high and it asks for a write, or for a read
+  while fewer than ``MAX_READS`` reads are outstanding.
+* *Priority*: after reset master 0 comes first. After a request of master ``k`` is accepted,
+  the order for the next choice is ``k+1, k+2, ..., MASTERS-1, 0, ..., k`` (the first
+  eligible master in it is chosen); when no request is accepted the order stays.
+* *Lock*: a request presented without ``gnt`` is presented again, unchanged and from the same
+  master, in every following cycle until it is accepted.
+* The port request is the chosen master's request register passed through a multiplexer;
+  ``port_req_o.req`` is high when a master is chosen. The choice depends only on the
+  masters' request registers and the arbiter's own registers, never on ``gnt``, ``rvalid``
+  or ``rdata``, which drive only enables and one gate each on the way to the masters.
+* At each accepted read the master's index enters the tag FIFO (``MAX_READS_LIMIT`` entries);
+  each ``rvalid`` with a read outstanding goes to the master at its head and pops it. An
+  ``rvalid`` with none outstanding reaches no master and pulses ``proto_err_o``.
+* ``MASTERS`` outside 2 .. 8 or ``MAX_READS`` outside 1 .. ``MAX_READS_LIMIT`` stops
+  elaboration with ``$error``.
 
 Blocks and the shared block writer
 ----------------------------------

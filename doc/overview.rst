@@ -77,12 +77,25 @@ port                 dir    width     meaning
 ``spi_sdio_o``       out    1         SDIO output value
 ``spi_sdio_oe_o``    out    1         1 while the master drives SDIO
 ``spi_sdio_i``       in     1         SDIO pad input, asynchronous
+``reg_sel_o``        out    1         register master: a transfer is open (setup, access)
+``reg_enable_o``     out    1         register master: access phase
+``reg_write_o``      out    1         1 write, 0 read
+``reg_addr_o``       out    12        block number in 11:8, register word address in 7:0
+``reg_wdata_o``      out    32        write data
+``reg_ready_i``      in     1         the access phase ends in this cycle
+``reg_rdata_i``      in     32        read data, with ``reg_ready_i`` on a read
+``reg_slverr_i``     in     1         with ``reg_ready_i``: the access failed
 ==================== ====== ========= ===================================================
 
 Inside, the memory port is carried as ``mem_req_t`` ``{req, we, addr, wdata}`` and
 ``mem_rsp_t`` ``{gnt, rvalid, rdata}``, passed to every unit as the type parameters
-``req_t`` and ``rsp_t``. All outputs except the SPI pins come from registers or from a
-multiplexer of registers (the memory request through the arbiter).
+``req_t`` and ``rsp_t``; the register master port likewise as ``reg_req_t`` and
+``reg_rsp_t`` (:doc:`companions`, register port), driven by the command controller for
+opcode 0x09 (:doc:`commands`, register master port). The register inputs are synchronous to
+``clk_i``, as the memory port's are; a system without companions ties ``reg_ready_i`` high
+and ``reg_slverr_i`` high, so every register access answers ``ST_REG_SLVERR``, or leaves
+``reg_ready_i`` low and gets ``ST_REG_TIMEOUT``. All outputs except the SPI pins come from
+registers or from a multiplexer of registers (the memory request through the arbiter).
 
 Configuration struct
 --------------------

@@ -246,9 +246,10 @@ module cedar_daq #(
   );
 
   cedar_mem_arbiter #(
-      .CFG  (CFG),
-      .req_t(req_t),
-      .rsp_t(rsp_t)
+      .MASTERS  (ARB_MASTERS),
+      .MAX_READS(int'(CFG.max_reads)),
+      .req_t    (req_t),
+      .rsp_t    (rsp_t)
   ) u_arbiter (
       .clk_i      (clk_i),
       .rst_ni     (rst_n),

@@ -1,69 +1,98 @@
-// cedar_mem_arbiter: the command controller and the block writer onto the one memory port.
-// Round robin at request granularity, no switch while the presented request waits for its
-// grant, reads held back at CFG.max_reads outstanding, and read data routed back in order
-// through a tag FIFO. The port request is a multiplexer of the masters' request registers.
+// cedar_mem_arbiter: MASTERS memory masters onto the one memory port. Round robin at request
+// granularity, no switch while the presented request waits for its grant, reads held back at
+// MAX_READS outstanding, and read data routed back in order through a tag FIFO of master
+// indices. The port request is a multiplexer of the masters' request registers.
 module cedar_mem_arbiter #(
-    parameter cedar_pkg::cfg_t CFG   = cedar_pkg::CFG_DEFAULT,
-    parameter type             req_t = cedar_pkg::mem_req_t,
-    parameter type             rsp_t = cedar_pkg::mem_rsp_t
+    parameter int unsigned MASTERS   = 2,
+    parameter int unsigned MAX_READS = cedar_pkg::MAX_READS_LIMIT,
+    parameter type         req_t     = cedar_pkg::mem_req_t,
+    parameter type         rsp_t     = cedar_pkg::mem_rsp_t
 ) (
     input  logic clk_i,
     input  logic rst_ni,
-    input  req_t m_req_i    [cedar_pkg::ARB_MASTERS],
-    output rsp_t m_rsp_o    [cedar_pkg::ARB_MASTERS],
+    input  req_t m_req_i    [MASTERS],
+    output rsp_t m_rsp_o    [MASTERS],
     output req_t port_req_o,
     input  rsp_t port_rsp_i,
     output logic proto_err_o
 );
 
-  localparam int unsigned MASTERS = cedar_pkg::ARB_MASTERS;
+  localparam int unsigned MAX_MASTERS = 8;
+  localparam int unsigned MASTER_W = $clog2(MASTERS);
   localparam int unsigned TAGS = cedar_pkg::MAX_READS_LIMIT;
   localparam int unsigned TAG_PTR_W = $clog2(TAGS);
   localparam int unsigned TAG_CNT_W = $clog2(TAGS + 1);
-  localparam logic [TAG_CNT_W-1:0] MAX_READS = CFG.max_reads;
+  localparam logic [TAG_CNT_W-1:0] READ_LIMIT = TAG_CNT_W'(MAX_READS);
 
-  if (MASTERS != 2) begin : gen_masters_check
-    $error("cedar_mem_arbiter: built for two masters");
+  if (MASTERS < 2 || MASTERS > MAX_MASTERS) begin : gen_masters_check
+    $error("cedar_mem_arbiter: MASTERS must be 2 .. 8");
   end
-  if (CFG.max_reads < 3'd1 || 32'(CFG.max_reads) > TAGS) begin : gen_reads_check
-    $error("cedar_mem_arbiter: max_reads must be 1..4");
+  if (MAX_READS < 1 || MAX_READS > TAGS) begin : gen_reads_check
+    $error("cedar_mem_arbiter: MAX_READS must be 1 .. 4");
   end
 
-  logic                 lock_q;  // the presented request waits for its grant
-  logic                 lock_sel_q;  // master presented while locked
-  logic                 prio_q;  // master that wins a conflict
-  logic                 tag_q                                                [   TAGS];
-  logic [TAG_PTR_W-1:0] tag_wr_ptr_q;
-  logic [TAG_PTR_W-1:0] tag_rd_ptr_q;
-  logic [TAG_CNT_W-1:0] outstanding_q;
-  logic                 proto_err_q;
+  typedef logic [MASTER_W-1:0] master_t;
 
-  logic                 reads_ok;
-  logic                 eligible                                             [MASTERS];
-  logic                 sel;
-  logic                 present;
-  logic                 accept;
-  logic                 read_accept;
-  logic                 resp_valid;
-  logic                 resp_master;
-  logic                 stray;
+  logic                    lock_q;  // the presented request waits for its grant
+  master_t                 lock_sel_q;  // master presented while locked
+  // Masters after the last accepted one in index order: they come first in the next choice.
+  logic    [  MASTERS-1:0] after_last_q;
+  master_t                 tag_q                                                [TAGS];
+  logic    [TAG_PTR_W-1:0] tag_wr_ptr_q;
+  logic    [TAG_PTR_W-1:0] tag_rd_ptr_q;
+  logic    [TAG_CNT_W-1:0] outstanding_q;
+  logic                    proto_err_q;
 
-  assign reads_ok = outstanding_q < MAX_READS;
+  logic                    reads_ok;
+  logic    [  MASTERS-1:0] eligible;
+  logic    [  MASTERS-1:0] eligible_after;
+  master_t                 pick;
+  master_t                 sel;
+  logic                    present;
+  logic    [  MASTERS-1:0] grant_sel;
+  logic    [  MASTERS-1:0] resp_sel;
+  logic                    accept;
+  logic                    read_accept;
+  logic                    resp_valid;
+  logic                    stray;
+
+  // Lowest set bit's index; the two encoders below work in parallel and a 2:1 multiplexer
+  // picks one, so the choice stays a few gates deep at eight masters.
+  function automatic master_t first_set(input logic [MASTERS-1:0] bits);
+    master_t index;
+    index = '0;
+    for (int master = MASTERS - 1; master >= 0; master--) begin
+      if (bits[master]) begin
+        index = master_t'(master);
+      end
+    end
+    return index;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Selection: from registered master outputs and the arbiter's own registers only
+  // ---------------------------------------------------------------------------------------
+  assign reads_ok = outstanding_q < READ_LIMIT;
   for (genvar master = 0; master < MASTERS; master++) begin : gen_eligible
     assign eligible[master] = m_req_i[master].req && (m_req_i[master].we || reads_ok);
   end
+  assign eligible_after = eligible & after_last_q;
 
-  // Selection from registered master outputs and the arbiter's own registers only.
+  always_comb begin
+    if (eligible_after != '0) begin
+      pick = first_set(eligible_after);
+    end else begin
+      pick = first_set(eligible);
+    end
+  end
+
   always_comb begin
     if (lock_q) begin
       sel     = lock_sel_q;
       present = m_req_i[lock_sel_q].req;
-    end else if (eligible[prio_q]) begin
-      sel     = prio_q;
-      present = 1'b1;
     end else begin
-      sel     = !prio_q;
-      present = eligible[!prio_q];
+      sel     = pick;
+      present = eligible != '0;
     end
   end
 
@@ -72,33 +101,38 @@ module cedar_mem_arbiter #(
     port_req_o.req = present;
   end
 
-  assign accept      = present && port_rsp_i.gnt;
-  assign read_accept = accept && !m_req_i[sel].we;
+  // The late port inputs (gnt, rvalid) meet these decodes in one gate per master.
+  for (genvar master = 0; master < MASTERS; master++) begin : gen_route_sel
+    assign grant_sel[master] = present && (sel == master_t'(master));
+    assign resp_sel[master]  = (outstanding_q != '0) && (tag_q[tag_rd_ptr_q] == master_t'(master));
+  end
 
-  // Read responses: the tag FIFO head names the master; a response with none outstanding is
-  // a protocol error and is not passed on.
+  assign accept      = present && port_rsp_i.gnt;
+  assign read_accept = accept && !port_req_o.we;
+  // A response with none outstanding is a protocol error and is passed to no master.
   assign resp_valid  = port_rsp_i.rvalid && (outstanding_q != '0);
-  assign resp_master = tag_q[tag_rd_ptr_q];
   assign stray       = port_rsp_i.rvalid && (outstanding_q == '0);
 
   always_comb begin
     for (int master = 0; master < MASTERS; master++) begin
       m_rsp_o[master]        = '0;
-      m_rsp_o[master].gnt    = accept && (sel == 1'(master));
-      m_rsp_o[master].rvalid = resp_valid && (resp_master == 1'(master));
+      m_rsp_o[master].gnt    = port_rsp_i.gnt && grant_sel[master];
+      m_rsp_o[master].rvalid = port_rsp_i.rvalid && resp_sel[master];
       m_rsp_o[master].rdata  = port_rsp_i.rdata;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lock_q     <= 1'b0;
-      lock_sel_q <= 1'b0;
-      prio_q     <= 1'(cedar_pkg::ARB_CMD);
+      lock_q       <= 1'b0;
+      lock_sel_q   <= '0;
+      after_last_q <= '1;
     end else begin
       if (accept) begin
         lock_q <= 1'b0;
-        prio_q <= !sel;
+        for (int master = 0; master < MASTERS; master++) begin
+          after_last_q[master] <= master_t'(master) > sel;
+        end
       end else if (present) begin
         lock_q     <= 1'b1;
         lock_sel_q <= sel;
@@ -108,10 +142,13 @@ module cedar_mem_arbiter #(
     end
   end
 
+  // ---------------------------------------------------------------------------------------
+  // Tag FIFO of the reads in flight
+  // ---------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int tag = 0; tag < TAGS; tag++) begin
-        tag_q[tag] <= 1'b0;
+        tag_q[tag] <= '0;
       end
       tag_wr_ptr_q  <= '0;
       tag_rd_ptr_q  <= '0;
@@ -139,99 +176,147 @@ module cedar_mem_arbiter #(
   // ---------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------
-  // Each master holds its request until granted (written out per master: Verilator 5.052
-  // shares the sampled value of $stable between iterations of a generate loop).
-  logic                             chk_cmd_req;
-  logic                             chk_cmd_we;
-  logic [cedar_pkg::MEM_ADDR_W-1:0] chk_cmd_addr;
-  logic [cedar_pkg::MEM_DATA_W-1:0] chk_cmd_wdata;
-  logic                             chk_cmd_gnt;
-  logic                             chk_wr_req;
-  logic                             chk_wr_we;
-  logic [cedar_pkg::MEM_ADDR_W-1:0] chk_wr_addr;
-  logic [cedar_pkg::MEM_DATA_W-1:0] chk_wr_wdata;
-  logic                             chk_wr_gnt;
-  assign chk_cmd_req   = m_req_i[cedar_pkg::ARB_CMD].req;
-  assign chk_cmd_we    = m_req_i[cedar_pkg::ARB_CMD].we;
-  assign chk_cmd_addr  = m_req_i[cedar_pkg::ARB_CMD].addr;
-  assign chk_cmd_wdata = m_req_i[cedar_pkg::ARB_CMD].wdata;
-  assign chk_cmd_gnt   = m_rsp_o[cedar_pkg::ARB_CMD].gnt;
-  assign chk_wr_req    = m_req_i[cedar_pkg::ARB_WRITER].req;
-  assign chk_wr_we     = m_req_i[cedar_pkg::ARB_WRITER].we;
-  assign chk_wr_addr   = m_req_i[cedar_pkg::ARB_WRITER].addr;
-  assign chk_wr_wdata  = m_req_i[cedar_pkg::ARB_WRITER].wdata;
-  assign chk_wr_gnt    = m_rsp_o[cedar_pkg::ARB_WRITER].gnt;
+  // Each property is written twice: as concurrent SVA for simulation, and as one expression
+  // over bookkeeping registers, the form a formal proof through read_slang takes. The
+  // bookkeeping is independent of the design: last cycle's values, a shift-register model of
+  // the reads in flight, and the last accepted master.
+  logic    [MASTERS-1:0] chk_wait_q;
+  req_t                  chk_req_q         [MASTERS];
+  logic    [MASTERS-1:0] chk_gnt;
+  logic    [MASTERS-1:0] chk_rvalid;
+  logic                  chk_port_wait_q;
+  req_t                  chk_port_req_q;
+  master_t               chk_sel_q;
+  master_t               chk_last_q;
+  master_t               chk_reads_q       [   TAGS];
+  logic    [TAG_CNT_W:0] chk_reads_count_q;
+  logic                  chk_stray_q;
+  logic                  chk_read_accept;
+  logic                  chk_resp;
+  logic                  chk_round_robin;
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   chk_cmd_req && !chk_cmd_gnt |=>
-                   chk_cmd_req && $stable(
-      chk_cmd_we
-  ) && $stable(
-      chk_cmd_addr
-  ) && $stable(
-      chk_cmd_wdata
-  ))
-  else $error("cedar_mem_arbiter: command controller changed its request before the grant");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   chk_wr_req && !chk_wr_gnt |=>
-                   chk_wr_req && $stable(
-      chk_wr_we
-  ) && $stable(
-      chk_wr_addr
-  ) && $stable(
-      chk_wr_wdata
-  ))
-  else $error("cedar_mem_arbiter: block writer changed its request before the grant");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_cmd_gnt |-> chk_cmd_req)
-  else $error("cedar_mem_arbiter: grant to the command controller without a request");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_wr_gnt |-> chk_wr_req)
-  else $error("cedar_mem_arbiter: grant to the block writer without a request");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   port_req_o.req && !port_rsp_i.gnt |=>
-                   port_req_o.req && $stable(
-      port_req_o.we
-  ) && $stable(
-      port_req_o.addr
-  ) && $stable(
-      port_req_o.wdata
-  ))
-  else $error("cedar_mem_arbiter: port request changed before the grant");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !(m_rsp_o[cedar_pkg::ARB_CMD].gnt && m_rsp_o[cedar_pkg::ARB_WRITER].gnt))
-  else $error("cedar_mem_arbiter: grant not one-hot");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !(m_rsp_o[cedar_pkg::ARB_CMD].rvalid && m_rsp_o[cedar_pkg::ARB_WRITER].rvalid))
-  else $error("cedar_mem_arbiter: read data routed to both masters");
-  // Selection of the previous cycle, kept only for the next two checks.
-  logic chk_sel_q;
-  logic chk_accepted_q;
-  logic chk_waited_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chk_sel_q      <= 1'b0;
-      chk_accepted_q <= 1'b0;
-      chk_waited_q   <= 1'b0;
-    end else begin
-      chk_sel_q      <= sel;
-      chk_accepted_q <= accept;
-      chk_waited_q   <= present && !port_rsp_i.gnt;
+  for (genvar master = 0; master < MASTERS; master++) begin : gen_chk_vectors
+    assign chk_gnt[master]    = m_rsp_o[master].gnt;
+    assign chk_rvalid[master] = m_rsp_o[master].rvalid;
+  end
+
+  assign chk_read_accept = port_req_o.req && port_rsp_i.gnt && !port_req_o.we;
+  assign chk_resp = port_rsp_i.rvalid && chk_reads_count_q != '0;
+
+  // Distance of a master from the one after the last accepted, in the round-robin order.
+  function automatic int unsigned chk_distance(input master_t master, input master_t last);
+    return (int'(master) + MASTERS - int'(last) - 1) % MASTERS;
+  endfunction
+
+  // With no request waiting, no eligible master comes before the chosen one in the order.
+  always_comb begin
+    chk_round_robin = eligible == '0 || eligible[sel];
+    for (int master = 0; master < MASTERS; master++) begin
+      if (eligible[master] && chk_distance(
+              master_t'(master), chk_last_q
+          ) < chk_distance(
+              sel, chk_last_q
+          )) begin
+        chk_round_robin = 1'b0;
+      end
     end
   end
 
-  // No switch while the presented request waits for its grant.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_wait_q        <= '0;
+      chk_port_wait_q   <= 1'b0;
+      chk_port_req_q    <= '0;
+      chk_sel_q         <= '0;
+      chk_last_q        <= master_t'(MASTERS - 1);
+      chk_reads_count_q <= '0;
+      chk_stray_q       <= 1'b0;
+      for (int master = 0; master < MASTERS; master++) begin
+        chk_req_q[master] <= '0;
+      end
+      for (int tag = 0; tag < TAGS; tag++) begin
+        chk_reads_q[tag] <= '0;
+      end
+    end else begin
+      for (int master = 0; master < MASTERS; master++) begin
+        chk_wait_q[master] <= m_req_i[master].req && !chk_gnt[master];
+        chk_req_q[master]  <= m_req_i[master];
+      end
+      chk_port_wait_q <= port_req_o.req && !port_rsp_i.gnt;
+      chk_port_req_q  <= port_req_o;
+      chk_sel_q       <= sel;
+      if (port_req_o.req && port_rsp_i.gnt) begin
+        chk_last_q <= sel;
+      end
+      // Reads in flight, oldest in entry 0: a response shifts it out, a grant appends.
+      for (int tag = 0; tag < TAGS; tag++) begin
+        if (chk_read_accept && tag == int'(chk_reads_count_q) - int'(chk_resp)) begin
+          chk_reads_q[tag] <= sel;
+        end else if (chk_resp) begin
+          chk_reads_q[tag] <= (tag + 1 < TAGS) ? chk_reads_q[(tag+1)%TAGS] : '0;
+        end
+      end
+      chk_reads_count_q <= chk_reads_count_q + (TAG_CNT_W + 1)'(chk_read_accept) -
+          (TAG_CNT_W + 1)'(chk_resp);
+      chk_stray_q <= port_rsp_i.rvalid && chk_reads_count_q == '0;
+    end
+  end
+
+  // A request and its fields stay stable until granted (an obligation of the masters).
+  for (genvar master = 0; master < MASTERS; master++) begin : gen_master_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        chk_wait_q[master] |-> m_req_i[master] == chk_req_q[master])
+    else $error("cedar_mem_arbiter: master %0d changed its request before the grant", master);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !chk_wait_q[master] || m_req_i[master] == chk_req_q[master]);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) chk_gnt[master] |-> m_req_i[master].req)
+    else $error("cedar_mem_arbiter: grant to master %0d without a request", master);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !chk_gnt[master] || m_req_i[master].req);
+
+    // Every read response goes to the master that issued the oldest read in flight.
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        chk_rvalid[master] == (chk_resp && chk_reads_q[0] == master_t'(master)))
+    else $error("cedar_mem_arbiter: read data routed to the wrong master");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {lock_q, lock_sel_q, after_last_q, outstanding_q, tag_rd_ptr_q, tag_wr_ptr_q}
+  ))
+  else $error("cedar_mem_arbiter: unknown control state");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(chk_gnt) && $onehot0(chk_rvalid))
+  else $error("cedar_mem_arbiter: grant or read data to more than one master");
+
+  // The port request is held, from the same master, until its grant.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   chk_waited_q |-> present && sel == chk_sel_q)
+      chk_port_wait_q |-> port_req_o == chk_port_req_q && sel == chk_sel_q)
   else $error("cedar_mem_arbiter: master switched while its request waited for the grant");
-  // Round robin: after an accepted request the other master, if eligible, goes next.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   chk_accepted_q && eligible[!chk_sel_q] |-> sel == !chk_sel_q)
-  else $error("cedar_mem_arbiter: round robin skipped the other master");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding_q <= MAX_READS)
-  else $error("cedar_mem_arbiter: more reads outstanding than max_reads");
+      !chk_port_wait_q || (port_req_o == chk_port_req_q && sel == chk_sel_q));
+
+  // Round robin: with nothing waiting, the first eligible master after the last accepted.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   port_req_o.req && !port_req_o.we |-> outstanding_q < MAX_READS)
+      !chk_port_wait_q |-> port_req_o.req == (eligible != '0) && chk_round_robin)
+  else $error("cedar_mem_arbiter: round robin skipped an eligible master");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      chk_port_wait_q || (port_req_o.req == (eligible != '0) && chk_round_robin));
+
+  // Outstanding reads never exceed the limit; a read is presented only below it.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      port_req_o.req && !port_req_o.we |-> chk_reads_count_q < (TAG_CNT_W + 1)'(MAX_READS))
   else $error("cedar_mem_arbiter: read presented at the read limit");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stray |=> proto_err_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(port_req_o.req && !port_req_o.we) || chk_reads_count_q < (TAG_CNT_W + 1)'(MAX_READS));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      chk_reads_count_q <= (TAG_CNT_W + 1)'(MAX_READS) &&
+      (TAG_CNT_W + 1)'(outstanding_q) == chk_reads_count_q)
+  else $error("cedar_mem_arbiter: more reads outstanding than MAX_READS");
+
+  // A stray response is flagged in the next cycle, and only then.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_stray_q |-> proto_err_o)
   else $error("cedar_mem_arbiter: stray read data not reported");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) proto_err_o == chk_stray_q);
 
 endmodule

@@ -54,9 +54,10 @@ module tb_arbiter;
   assign port_rsp.rdata = port_if.rdata;
 
   cedar_mem_arbiter #(
-      .CFG  (CFG),
-      .req_t(cedar_pkg::mem_req_t),
-      .rsp_t(cedar_pkg::mem_rsp_t)
+      .MASTERS  (cedar_pkg::ARB_MASTERS),
+      .MAX_READS(int'(CFG.max_reads)),
+      .req_t    (cedar_pkg::mem_req_t),
+      .rsp_t    (cedar_pkg::mem_rsp_t)
   ) dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),

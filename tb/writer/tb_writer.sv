@@ -97,9 +97,10 @@ module tb_writer;
   );
 
   cedar_mem_arbiter #(
-      .CFG  (CFG),
-      .req_t(mem_req_t),
-      .rsp_t(mem_rsp_t)
+      .MASTERS  (ARB_MASTERS),
+      .MAX_READS(int'(CFG.max_reads)),
+      .req_t    (mem_req_t),
+      .rsp_t    (mem_rsp_t)
   ) u_arbiter (
       .clk_i      (clk),
       .rst_ni     (wif.rst_n),

@@ -176,10 +176,11 @@ module cedar_mem_arbiter #(
   // ---------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------
-  // Each property is written twice: as concurrent SVA for simulation, and as one expression
-  // over bookkeeping registers, the form a formal proof through read_slang takes. The
-  // bookkeeping is independent of the design: last cycle's values, a shift-register model of
-  // the reads in flight, and the last accepted master.
+  // Each property is written twice: as concurrent SVA with a message for simulation, and as
+  // one expression over bookkeeping registers, the form a formal proof through read_slang
+  // takes (FORMAL defined leaves only those). The bookkeeping is independent of the design:
+  // last cycle's values, a shift-register model of the reads in flight, and the last
+  // accepted master.
   logic    [MASTERS-1:0] chk_wait_q;
   req_t                  chk_req_q         [MASTERS];
   logic    [MASTERS-1:0] chk_gnt;
@@ -262,22 +263,19 @@ module cedar_mem_arbiter #(
     end
   end
 
-  // A request and its fields stay stable until granted (an obligation of the masters).
+`ifndef FORMAL
+  // Simulation forms, with messages.
   for (genvar master = 0; master < MASTERS; master++) begin : gen_master_checks
+    // A request and its fields stay stable until granted (an obligation of the masters).
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         chk_wait_q[master] |-> m_req_i[master] == chk_req_q[master])
     else $error("cedar_mem_arbiter: master %0d changed its request before the grant", master);
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !chk_wait_q[master] || m_req_i[master] == chk_req_q[master]);
-
     assert property (@(posedge clk_i) disable iff (!rst_ni) chk_gnt[master] |-> m_req_i[master].req)
     else $error("cedar_mem_arbiter: grant to master %0d without a request", master);
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !chk_gnt[master] || m_req_i[master].req);
-
     // Every read response goes to the master that issued the oldest read in flight.
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        chk_rvalid[master] == (chk_resp && chk_reads_q[0] == master_t'(master)))
+        port_rsp_i.rvalid && chk_reads_count_q != '0 |->
+        chk_rvalid[master] == (chk_reads_q[0] == master_t'(master)))
     else $error("cedar_mem_arbiter: read data routed to the wrong master");
   end
 
@@ -285,38 +283,50 @@ module cedar_mem_arbiter #(
       {lock_q, lock_sel_q, after_last_q, outstanding_q, tag_rd_ptr_q, tag_wr_ptr_q}
   ))
   else $error("cedar_mem_arbiter: unknown control state");
-
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(chk_gnt) && $onehot0(chk_rvalid))
   else $error("cedar_mem_arbiter: grant or read data to more than one master");
-
   // The port request is held, from the same master, until its grant.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       chk_port_wait_q |-> port_req_o == chk_port_req_q && sel == chk_sel_q)
   else $error("cedar_mem_arbiter: master switched while its request waited for the grant");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !chk_port_wait_q || (port_req_o == chk_port_req_q && sel == chk_sel_q));
-
   // Round robin: with nothing waiting, the first eligible master after the last accepted.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !chk_port_wait_q |-> port_req_o.req == (eligible != '0) && chk_round_robin)
   else $error("cedar_mem_arbiter: round robin skipped an eligible master");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      chk_port_wait_q || (port_req_o.req == (eligible != '0) && chk_round_robin));
-
-  // Outstanding reads never exceed the limit; a read is presented only below it.
+  // A read is presented only below the limit.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       port_req_o.req && !port_req_o.we |-> chk_reads_count_q < (TAG_CNT_W + 1)'(MAX_READS))
   else $error("cedar_mem_arbiter: read presented at the read limit");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_stray_q |-> proto_err_o)
+  else $error("cedar_mem_arbiter: stray read data not reported");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      port_rsp_i.rvalid && chk_reads_count_q == '0 |-> chk_rvalid == '0)
+  else $error("cedar_mem_arbiter: stray read data passed to a master");
+`endif
+
+  // One-expression forms, for simulation and for the formal proof.
+  for (genvar master = 0; master < MASTERS; master++) begin : gen_master_props
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !chk_wait_q[master] || m_req_i[master] == chk_req_q[master]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !chk_gnt[master] || m_req_i[master].req);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        chk_rvalid[master] == (chk_resp && chk_reads_q[0] == master_t'(master)));
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (chk_gnt & (chk_gnt - 1'b1)) == '0 && (chk_rvalid & (chk_rvalid - 1'b1)) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !chk_port_wait_q || (port_req_o == chk_port_req_q && sel == chk_sel_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      chk_port_wait_q || (port_req_o.req == (eligible != '0) && chk_round_robin));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(port_req_o.req && !port_req_o.we) || chk_reads_count_q < (TAG_CNT_W + 1)'(MAX_READS));
+  // Outstanding reads never exceed the limit, and the design's count agrees with the model's.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       chk_reads_count_q <= (TAG_CNT_W + 1)'(MAX_READS) &&
       (TAG_CNT_W + 1)'(outstanding_q) == chk_reads_count_q)
   else $error("cedar_mem_arbiter: more reads outstanding than MAX_READS");
-
   // A stray response is flagged in the next cycle, and only then.
-  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_stray_q |-> proto_err_o)
-  else $error("cedar_mem_arbiter: stray read data not reported");
   assert property (@(posedge clk_i) disable iff (!rst_ni) proto_err_o == chk_stray_q);
 
 endmodule

@@ -13,6 +13,7 @@ rtl/cedar_record_merge.sv
 rtl/cedar_staging_fifo.sv
 rtl/cedar_block_writer.sv
 rtl/cedar_mem_arbiter.sv
+rtl/cedar_reg_decoder.sv
 rtl/cedar_spi_master.sv
 rtl/cedar_cmd_ctrl.sv
 rtl/cedar_daq.sv

@@ -5,7 +5,10 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk]
 
 set io_delay [expr {0.4 * $clk_period}]
-set sync_inputs [list sample_i* mem_gnt_i mem_rvalid_i mem_rdata_i*]
+# The register port's responses come from the companions' register decoder on the same clock,
+# so they are synchronous inputs like the memory port's.
+set sync_inputs [list sample_i* mem_gnt_i mem_rvalid_i mem_rdata_i* \
+  reg_ready_i reg_rdata_i* reg_slverr_i]
 set_input_delay $io_delay -clock clk [get_ports $sync_inputs]
 set_output_delay $io_delay -clock clk [all_outputs]
 

@@ -58,7 +58,9 @@ field       width meaning
 A transfer is one setup cycle (``sel`` high, ``enable`` low) and an access phase (``sel`` and
 ``enable`` high) that lasts until ``ready``; the master holds every request field stable from
 setup to the end of the access. A companion answers within four cycles of the start of the
-access phase.
+access phase. A master may abandon an access phase that gets no ``ready`` (``cedar_daq`` does
+after ``REG_TIMEOUT_CYCLES``): ``sel`` and ``enable`` then fall together, and a slave that
+sees them fall before its ``ready`` drops the access without completing it.
 
 Register-map convention, in every companion:
 

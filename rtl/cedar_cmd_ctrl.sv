@@ -1,20 +1,25 @@
 // cedar_cmd_ctrl: command controller. Takes the doorbell, fetches and validates the mailbox
-// command, executes it (echo, stream, spi, coefficient and channel banks, run, stop, status),
-// writes the reply payload and then its header, and pulses the reply interrupt. Also keeps
-// the status counters.
+// command, executes it (echo, stream, spi, coefficient and channel banks, run, stop, status,
+// register access on the companions' register port), writes the reply payload and then its
+// header, and pulses the reply interrupt. Also keeps the status counters.
 module cedar_cmd_ctrl
   import cedar_pkg::*;
 #(
-    parameter  cfg_t        CFG   = CFG_DEFAULT,
-    parameter  type         req_t = mem_req_t,
-    parameter  type         rsp_t = mem_rsp_t,
-    localparam int unsigned NDP   = (int'(CFG.channels) + SLOTS_PER_DP - 1) / SLOTS_PER_DP
+    parameter  cfg_t        CFG       = CFG_DEFAULT,
+    parameter  type         req_t     = mem_req_t,
+    parameter  type         rsp_t     = mem_rsp_t,
+    parameter  type         reg_req_t = cedar_pkg::reg_req_t,
+    parameter  type         reg_rsp_t = cedar_pkg::reg_rsp_t,
+    localparam int unsigned NDP       = (int'(CFG.channels) + SLOTS_PER_DP - 1) / SLOTS_PER_DP
 ) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
     // memory master
     output req_t                                           mem_req_o,
     input  rsp_t                                           mem_rsp_i,
+    // register master (opcode 0x09)
+    output reg_req_t                                       reg_req_o,
+    input  reg_rsp_t                                       reg_rsp_i,
     // doorbell (synchronized) and reply interrupt
     input  logic                                           doorbell_i,
     output logic                                           reply_irq_o,
@@ -76,6 +81,8 @@ module cedar_cmd_ctrl
   localparam logic [INDEX_W-1:0] LEN_TIMESTAMP = INDEX_W'(2);
   localparam logic [INDEX_W-1:0] LEN_SPI_READ = INDEX_W'(1);
   localparam logic [INDEX_W-1:0] LEN_STATUS = INDEX_W'(STATUS_REPLY_WORDS);
+  localparam logic [INDEX_W-1:0] LEN_REG_READ = INDEX_W'(1);
+  localparam int unsigned REG_TIMEOUT_W = $clog2(REG_TIMEOUT_CYCLES);
   // Status reply words, payload index (word 1 of the table is index 0).
   localparam int unsigned SW_SAMPLES_LOW = 0;
   localparam int unsigned SW_SAMPLES_HIGH = 1;
@@ -92,6 +99,9 @@ module cedar_cmd_ctrl
   end
   if (CFG.max_reads < 3'd1 || CFG.max_reads > 3'(MAX_READS_LIMIT)) begin : gen_reads_check
     $error("cedar_cmd_ctrl: max_reads must be 1 .. 4");
+  end
+  if (REG_TIMEOUT_CYCLES < 2) begin : gen_reg_timeout_check
+    $error("cedar_cmd_ctrl: REG_TIMEOUT_CYCLES must be at least 2");
   end
   if (CFG.irq_pulse_cycles == 8'd0) begin : gen_irq_check
     $error("cedar_cmd_ctrl: irq_pulse_cycles must be 1 .. 255");
@@ -129,6 +139,8 @@ module cedar_cmd_ctrl
     S_STOP_MERGE,     // waiting for the record merge to empty
     S_STOP_FLUSH,     // waiting for the block writer's flush
     S_STATUS_SNAP,    // counter snapshot
+    S_REG_SETUP,      // register transfer, setup cycle
+    S_REG_ACCESS,     // register transfer, access phase until ready or the timeout
     S_REPLY_START,
     S_REPLY_PAYLOAD,
     S_REPLY_HEADER,
@@ -165,6 +177,11 @@ module cedar_cmd_ctrl
   logic        [          NDP-1:0]                   bank_wr_valid_q;
   bank_wr_t                                          bank_wr_q;
   logic        [      DRAIN_W-1:0]                   drain_count_q;
+
+  // Register master port: the request fields are the argument words in data_q.
+  logic                                              reg_sel_q;
+  logic                                              reg_enable_q;
+  logic        [REG_TIMEOUT_W-1:0]                   reg_timeout_q;
 
   // Status counters.
   logic        [        INC_W-1:0]                   sample_inc_q;
@@ -217,6 +234,8 @@ module cedar_cmd_ctrl
   reply_word_t                                       header;
   logic        [       WORD_W-1:0]                   state_word;
   logic        [    SAMPLES_W-1:0]                   samples_value;
+  logic                                              reg_ready;
+  logic                                              reg_write;
 
   // ---------------------------------------------------------------------------------------
   // Helpers
@@ -257,6 +276,21 @@ module cedar_cmd_ctrl
     mem_req_o.we    = we_q;
     mem_req_o.addr  = addr_q;
     mem_req_o.wdata = wdata_q;
+  end
+
+  // Register transfer: write, address and write data come straight from the argument words,
+  // which stay unchanged from the setup cycle to the end of the access phase.
+  assign reg_write = data_q[0][REG_ARG_WRITE_BIT];
+  // The response counts only in access cycles, so a ready after the timeout is ignored.
+  assign reg_ready = (state_q == S_REG_ACCESS) && reg_rsp_i.ready;
+
+  always_comb begin
+    reg_req_o        = '0;
+    reg_req_o.sel    = reg_sel_q;
+    reg_req_o.enable = reg_enable_q;
+    reg_req_o.write  = reg_write;
+    reg_req_o.addr   = data_q[0][REG_BUS_ADDR_W-1:0];
+    reg_req_o.wdata  = data_q[1];
   end
 
   // One edge is held while a command executes; a further one is an overrun.
@@ -307,6 +341,7 @@ module cedar_cmd_ctrl
       OP_STOP:     opcode_args = ARGS_STOP;
       OP_STATUS:   opcode_args = ARGS_STATUS;
       OP_CHAN_CFG: opcode_args = ARGS_CHAN_CFG;
+      OP_REG:      opcode_args = ARGS_REG;
       default:     opcode_known = 1'b0;
     endcase
   end
@@ -416,6 +451,9 @@ module cedar_cmd_ctrl
       run_q            <= 1'b0;
       bank_wr_q        <= '0;
       drain_count_q    <= '0;
+      reg_sel_q        <= 1'b0;
+      reg_enable_q     <= 1'b0;
+      reg_timeout_q    <= '0;
     end else begin
       case (state_q)
         S_IDLE: begin
@@ -513,6 +551,10 @@ module cedar_cmd_ctrl
             OP_STATUS: begin
               state_q <= S_STATUS_SNAP;
             end
+            OP_REG: begin
+              reg_sel_q <= 1'b1;
+              state_q   <= S_REG_SETUP;
+            end
             default: begin
               // Validation lets no other opcode through.
               status_q <= ST_ERR_OPCODE;
@@ -575,6 +617,31 @@ module cedar_cmd_ctrl
           if (snapshot_ok) begin
             len_q   <= LEN_STATUS;
             state_q <= S_REPLY_START;
+          end
+        end
+        S_REG_SETUP: begin
+          reg_enable_q  <= 1'b1;
+          reg_timeout_q <= REG_TIMEOUT_W'(REG_TIMEOUT_CYCLES - 1);
+          state_q       <= S_REG_ACCESS;
+        end
+        S_REG_ACCESS: begin
+          // Dispatch left ST_OK and no payload; a ready in the last allowed cycle still counts.
+          if (reg_ready) begin
+            reg_sel_q    <= 1'b0;
+            reg_enable_q <= 1'b0;
+            state_q      <= S_REPLY_START;
+            if (reg_rsp_i.slverr) begin
+              status_q <= ST_REG_SLVERR;
+            end else if (!reg_write) begin
+              len_q <= LEN_REG_READ;
+            end
+          end else if (reg_timeout_q == '0) begin
+            reg_sel_q    <= 1'b0;
+            reg_enable_q <= 1'b0;
+            status_q     <= ST_REG_TIMEOUT;
+            state_q      <= S_REPLY_START;
+          end else begin
+            reg_timeout_q <= reg_timeout_q - REG_TIMEOUT_W'(1);
           end
         end
         S_REPLY_START: begin
@@ -682,6 +749,11 @@ module cedar_cmd_ctrl
           if (stop_capture) begin
             data_q[0] <= capture_ts_i[WORD_W-1:0];
             data_q[1] <= WORD_W'(capture_ts_i[TS_W-1:WORD_W]);
+          end
+        end
+        S_REG_ACCESS: begin
+          if (reg_ready && !reg_rsp_i.slverr && !reg_write) begin
+            data_q[0] <= reg_rsp_i.rdata;
           end
         end
         S_STATUS_SNAP: begin
@@ -852,8 +924,10 @@ module cedar_cmd_ctrl
     end
   end
 
+`ifndef FORMAL
+  // Simulation forms, with messages; FORMAL defined leaves the one-expression forms below.
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {state_q, req_q, irq_q, run_q, spi_start_q, flush_req_q, stream_start_q}
+      {state_q, req_q, irq_q, run_q, spi_start_q, flush_req_q, stream_start_q, reg_sel_q, reg_enable_q}
   ) && !$isunknown(
       bank_wr_valid_q
   ))
@@ -892,7 +966,7 @@ module cedar_cmd_ctrl
   else $error("cedar_cmd_ctrl: reply header before its payload");
   assert property (@(posedge clk_i) disable iff (!rst_ni) check_header_write |->
       check_header_word.tag == check_cmd_q.tag && check_header_word.opcode == check_cmd_q.opcode &&
-      check_header_word.status <= ST_REFUSED_BUSY)
+      check_header_word.status <= ST_REG_TIMEOUT)
   else $error("cedar_cmd_ctrl: reply header does not answer the fetched command");
   assert property (@(posedge clk_i) disable iff (!rst_ni) check_header_write |->
       (check_cmd_q.sync == CMD_SYNC || check_header_word.status == ST_ERR_SYNC) &&
@@ -930,5 +1004,113 @@ module cedar_cmd_ctrl
   // A flush is requested only once run is low and the record merge has drained.
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_req_o |-> !run_o)
   else $error("cedar_cmd_ctrl: flush requested while running");
+`endif
+
+  // Register master port, from the port alone: last cycle's request and ready, the access
+  // cycles of the open transfer so far, and the outcome of the command's transfer. The
+  // handshake properties are also written as one expression, the form a formal proof
+  // through read_slang takes.
+  localparam int unsigned CHECK_REG_CYCLES_W = REG_TIMEOUT_W + 1;
+  localparam logic [CHECK_REG_CYCLES_W-1:0] CHECK_REG_LIMIT = CHECK_REG_CYCLES_W'(
+      REG_TIMEOUT_CYCLES);
+
+  reg_req_t                          check_reg_req_q;
+  logic                              check_reg_ready_q;
+  logic     [CHECK_REG_CYCLES_W-1:0] check_reg_cycles_q;
+  logic                              check_reg_started_q;
+  logic                              check_reg_timeout_q;
+  logic                              check_reg_slverr_q;
+  logic     [            WORD_W-1:0] check_reg_rdata_q;
+  logic                              check_reg_done_last;
+  logic                              check_reg_open;
+  logic                              check_reg_start;
+  logic                              check_reg_same;
+  logic                              check_reg_ok_read;
+
+  // The transfer ended with last cycle: ready came, or it was the last allowed access cycle.
+  assign check_reg_done_last = check_reg_req_q.sel && check_reg_req_q.enable &&
+      (check_reg_ready_q || check_reg_cycles_q == CHECK_REG_LIMIT);
+  assign check_reg_open = check_reg_req_q.sel && !check_reg_done_last;
+  assign check_reg_start = reg_req_o.sel && !check_reg_open;
+  assign check_reg_same = reg_req_o.write == check_reg_req_q.write &&
+      reg_req_o.addr == check_reg_req_q.addr && reg_req_o.wdata == check_reg_req_q.wdata;
+  assign check_reg_ok_read = check_reg_started_q && !check_reg_timeout_q && !check_reg_slverr_q &&
+      !check_reg_req_q.write;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_reg_req_q     <= '0;
+      check_reg_ready_q   <= 1'b0;
+      check_reg_cycles_q  <= '0;
+      check_reg_started_q <= 1'b0;
+      check_reg_timeout_q <= 1'b0;
+      check_reg_slverr_q  <= 1'b0;
+      check_reg_rdata_q   <= '0;
+    end else begin
+      check_reg_req_q <= reg_req_o;
+      check_reg_ready_q <= reg_rsp_i.ready;
+      check_reg_cycles_q <= reg_req_o.enable ? check_reg_cycles_q + CHECK_REG_CYCLES_W'(1) : '0;
+      if (check_header_write) begin
+        check_reg_started_q <= 1'b0;
+      end else if (check_reg_start) begin
+        check_reg_started_q <= 1'b1;
+      end
+      if (check_reg_start) begin
+        check_reg_timeout_q <= 1'b0;
+        check_reg_slverr_q  <= 1'b0;
+      end else if (reg_req_o.sel && reg_req_o.enable) begin
+        if (reg_rsp_i.ready) begin
+          check_reg_slverr_q <= reg_rsp_i.slverr;
+          check_reg_rdata_q  <= reg_rsp_i.rdata;
+        end else if (check_reg_cycles_q == CHECK_REG_LIMIT - CHECK_REG_CYCLES_W'(1)) begin
+          check_reg_timeout_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+`ifndef FORMAL
+  // Enable only after a setup cycle, and only within the transfer that setup opened.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reg_req_o.enable |-> reg_req_o.sel && check_reg_open)
+  else $error("cedar_cmd_ctrl: register access phase without a setup cycle");
+  // The request is held unchanged from the setup cycle to ready or the timeout.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      check_reg_open |-> reg_req_o.sel && reg_req_o.enable && check_reg_same)
+  else $error("cedar_cmd_ctrl: register request changed or withdrawn before ready");
+  // No second transfer while one is open, none straight after, one per register command.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_reg_done_last |-> !reg_req_o.sel)
+  else $error("cedar_cmd_ctrl: register transfer not ended at ready or the timeout");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_reg_start |->
+      !check_reg_started_q && check_open_q && check_cmd_q.sync == CMD_SYNC &&
+      check_cmd_q.opcode == OP_REG && check_cmd_q.length == ARGS_REG)
+  else $error("cedar_cmd_ctrl: register transfer without its own register command");
+  // The reply reports the transfer's outcome, with the read data as its one payload word.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      check_header_write && check_reg_started_q |->
+      check_header_word.status == (check_reg_timeout_q ? ST_REG_TIMEOUT :
+      check_reg_slverr_q ? ST_REG_SLVERR : ST_OK) &&
+      check_header_word.length == (check_reg_ok_read ? 8'd1 : 8'd0))
+  else $error("cedar_cmd_ctrl: register reply does not report the transfer");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      check_header_write && !check_reg_started_q |->
+      check_header_word.status != ST_REG_TIMEOUT && check_header_word.status != ST_REG_SLVERR)
+  else $error("cedar_cmd_ctrl: register error status without a register transfer");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      check_payload_write && check_reg_started_q |->
+      check_reg_ok_read && mem_req_o.wdata == check_reg_rdata_q)
+  else $error("cedar_cmd_ctrl: register read reply does not carry the read data");
+`endif
+
+  // Register handshake, one-expression forms, for simulation and for the formal proof.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !reg_req_o.enable || (reg_req_o.sel && check_reg_open));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !check_reg_open || (reg_req_o.sel && reg_req_o.enable && check_reg_same));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !check_reg_done_last || !reg_req_o.sel);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !check_reg_start || (!check_reg_started_q && check_open_q &&
+      check_cmd_q.sync == CMD_SYNC && check_cmd_q.opcode == OP_REG &&
+      check_cmd_q.length == ARGS_REG));
 
 endmodule

@@ -1,5 +1,6 @@
 // cedar_daq: top level of the readout chip's digital part. Plain pad ports outside; the
-// memory port is carried inside as request/response structs. One configuration parameter.
+// memory port and the companions' register master port are carried inside as
+// request/response structs. One configuration parameter.
 module cedar_daq #(
     parameter cedar_pkg::cfg_t CFG = cedar_pkg::CFG_DEFAULT
 ) (
@@ -21,7 +22,15 @@ module cedar_daq #(
     output logic                                        spi_cs_no,
     output logic                                        spi_sdio_o,
     output logic                                        spi_sdio_oe_o,
-    input  logic                                        spi_sdio_i
+    input  logic                                        spi_sdio_i,
+    output logic                                        reg_sel_o,
+    output logic                                        reg_enable_o,
+    output logic                                        reg_write_o,
+    output logic [       cedar_pkg::REG_BUS_ADDR_W-1:0] reg_addr_o,
+    output logic [           cedar_pkg::REG_DATA_W-1:0] reg_wdata_o,
+    input  logic                                        reg_ready_i,
+    input  logic [           cedar_pkg::REG_DATA_W-1:0] reg_rdata_i,
+    input  logic                                        reg_slverr_i
 );
   import cedar_pkg::*;
 
@@ -269,23 +278,29 @@ module cedar_daq #(
   assign port_rsp.rdata = mem_rdata_i;
 
   // ---------------------------------------------------------------------------------------
-  // Command controller and SPI master
+  // Command controller, its register master port and the SPI master
   // ---------------------------------------------------------------------------------------
-  logic                   spi_start;
-  logic [SPI_FRAME_W-1:0] spi_frame;
-  logic                   spi_busy;
-  logic                   spi_done;
-  logic [            7:0] spi_rdata;
+  reg_req_t                   reg_req;
+  reg_rsp_t                   reg_rsp;
+  logic                       spi_start;
+  logic     [SPI_FRAME_W-1:0] spi_frame;
+  logic                       spi_busy;
+  logic                       spi_done;
+  logic     [            7:0] spi_rdata;
 
   cedar_cmd_ctrl #(
-      .CFG  (CFG),
-      .req_t(req_t),
-      .rsp_t(rsp_t)
+      .CFG      (CFG),
+      .req_t    (req_t),
+      .rsp_t    (rsp_t),
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
   ) u_cmd_ctrl (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
       .mem_req_o        (master_req[ARB_CMD]),
       .mem_rsp_i        (master_rsp[ARB_CMD]),
+      .reg_req_o        (reg_req),
+      .reg_rsp_i        (reg_rsp),
       .doorbell_i       (doorbell_sync),
       .reply_irq_o      (reply_irq_o),
       .spi_start_o      (spi_start),
@@ -315,6 +330,16 @@ module cedar_daq #(
       .block_exposed_i  (block_exposed),
       .proto_err_i      (proto_err)
   );
+
+  // The register port is synchronous to clk_i; its outputs come from controller registers.
+  assign reg_sel_o      = reg_req.sel;
+  assign reg_enable_o   = reg_req.enable;
+  assign reg_write_o    = reg_req.write;
+  assign reg_addr_o     = reg_req.addr;
+  assign reg_wdata_o    = reg_req.wdata;
+  assign reg_rsp.ready  = reg_ready_i;
+  assign reg_rsp.rdata  = reg_rdata_i;
+  assign reg_rsp.slverr = reg_slverr_i;
 
   cedar_spi_master #(
       .CFG(CFG)

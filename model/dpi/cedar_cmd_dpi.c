@@ -15,6 +15,10 @@
  *     2 records dropped, 3 blocks exposed, 4 command errors, 5 doorbell overruns,
  *     6 memory protocol errors (also sets the sticky state bit).
  *   import "DPI-C" function longint unsigned cedar_cmd_dpi_counter(input int unsigned counter);
+ *   import "DPI-C" function void cedar_cmd_dpi_set_counter(input int unsigned counter,
+ *       input longint unsigned value);
+ *     Sets a status counter to a value (a testbench's preset of the chip's counter), held to
+ *     the counter's width; the sticky protocol-error bit is left as it was.
  *   import "DPI-C" function void cedar_cmd_dpi_set_flags(input int unsigned streaming,
  *       input int unsigned ring_full);
  *     Block-writer state as it is while the next command executes.
@@ -75,6 +79,16 @@ void cedar_cmd_dpi_count(uint32_t counter, uint64_t amount) {
 
 uint64_t cedar_cmd_dpi_counter(uint32_t counter) {
   return counter < CEDAR_CNT_COUNT ? model_state.counters[counter] : 0;
+}
+
+void cedar_cmd_dpi_set_counter(uint32_t counter, uint64_t value) {
+  /* A preset moves the count only: the sticky protocol-error bit stays as it was. */
+  int proto_seen = model_state.proto_seen;
+  if (counter < CEDAR_CNT_COUNT) {
+    model_state.counters[counter] = 0;
+    cedar_cmd_count(&model_state, (cedar_cmd_counter_t)counter, value);
+  }
+  model_state.proto_seen = proto_seen;
 }
 
 void cedar_cmd_dpi_set_flags(uint32_t streaming, uint32_t ring_full) {

@@ -1,6 +1,7 @@
 // cedar_daq_checks: bench assertions on the cedar-daq pins, bound into the top: memory-port
 // protocol, interrupts only after the write they announce was granted, strobe cadence and the
-// SPI pins' idle states.
+// SPI pins' idle states. Also the bench's preset hook: deposits a value into a status counter
+// of the command controller or into the record merge's pending gap count.
 module cedar_daq_checks #(
     parameter cedar_pkg::cfg_t CFG = cedar_pkg::CFG_DEFAULT
 ) (
@@ -99,4 +100,47 @@ module cedar_daq_checks #(
   else $error("spi_sclk_o high outside a frame");
   assert property (@(posedge clk_i) disable iff (!rst_ni) spi_cs_no |-> !spi_sdio_oe_o)
   else $error("spi_sdio_oe_o high outside a frame");
+
+  // Deposits a value between clock edges; the register's next update starts from it. The
+  // 48-bit sample counter is two segments with a registered carry: the carry is cleared so
+  // that the preset is the whole value. None of the design's assertions watches these
+  // registers, so no assertion is turned off around a preset.
+  task automatic preset(input top_tb_pkg::preset_t request, output longint unsigned previous);
+    case (request.target)
+      top_tb_pkg::PRESET_SAMPLES: begin
+        previous = 64'({u_cmd_ctrl.samples_high_q, u_cmd_ctrl.samples_low_q});
+        {u_cmd_ctrl.samples_high_q, u_cmd_ctrl.samples_low_q} = request.value[cedar_pkg::TS_W-1:0];
+        u_cmd_ctrl.samples_carry_q = 1'b0;
+      end
+      top_tb_pkg::PRESET_RECORDS: begin
+        previous = 64'(u_cmd_ctrl.records_q);
+        u_cmd_ctrl.records_q = request.value[31:0];
+      end
+      top_tb_pkg::PRESET_DROPS: begin
+        previous = 64'(u_cmd_ctrl.drops_q);
+        u_cmd_ctrl.drops_q = request.value[31:0];
+      end
+      top_tb_pkg::PRESET_BLOCKS: begin
+        previous = 64'(u_cmd_ctrl.blocks_q);
+        u_cmd_ctrl.blocks_q = request.value[31:0];
+      end
+      top_tb_pkg::PRESET_CMD_ERRORS: begin
+        previous = 64'(u_cmd_ctrl.cmd_errors_q);
+        u_cmd_ctrl.cmd_errors_q = request.value[31:0];
+      end
+      top_tb_pkg::PRESET_OVERRUNS: begin
+        previous = 64'(u_cmd_ctrl.overruns_q);
+        u_cmd_ctrl.overruns_q = request.value[31:0];
+      end
+      top_tb_pkg::PRESET_PROTO_ERRORS: begin
+        previous = 64'(u_cmd_ctrl.proto_errors_q);
+        u_cmd_ctrl.proto_errors_q = request.value[31:0];
+      end
+      default: begin
+        // Only while drops are pending, so that the next accepted record carries the gap.
+        previous = 64'(u_merge.pending_gap_q);
+        if (previous != 0) u_merge.pending_gap_q = request.value[cedar_pkg::GAP_COUNT_W-1:0];
+      end
+    endcase
+  endtask
 endmodule

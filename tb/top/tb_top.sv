@@ -1,7 +1,7 @@
-// tb_top: top-level bench of cedar-daq. Two instances of the chip are built, one with the
-// default configuration and one with a small, unusual one; +cfg=alt selects the second, and
-// the other instance gets no clock. The environment's classes drive the selected chip's pins;
-// the test is chosen with +test=<name> and the stimulus with +seed=N.
+// tb_top: top-level bench of cedar-daq. Four instances of the chip are built: the default
+// configuration and three unusual ones; +cfg=alt|one|five selects one of those, and the other
+// instances get no clock. The environment's classes drive the selected chip's pins; the test
+// is chosen with +test=<name> and the stimulus with +seed=N.
 module tb_top;
   timeunit 1ns; timeprecision 1ps;
 
@@ -28,18 +28,77 @@ module tb_top;
       long_pulse_limit: 16'd300,
       max_reads: 3'd1
   };
+  // Third configuration: one channel (three empty slots in the only datapath), a flush
+  // timeout, a long interrupt pulse, a deeper staging buffer, two outstanding reads and a
+  // memory map of its own.
+  localparam cedar_pkg::cfg_t CFG_ONE = '{
+      channels: 5'd1,
+      sclk_div: 16'd12,
+      mailbox_base: 24'h00_0200,
+      reply_base: 24'h00_0220,
+      ctrl_base: 24'h00_0240,
+      ring_base: 24'h01_0000,
+      ring_blocks: 9'd4,
+      staging_depth: 11'd512,
+      merge_fifo_depth: 4'd8,
+      presel_adc: 8'h80,
+      presel_clk: 8'h84,
+      presel_dac: 8'h85,
+      poll_interval: 16'd64,
+      irq_pulse_cycles: 8'd255,
+      flush_timeout: 32'd1500,
+      long_pulse_limit: 16'd700,
+      max_reads: 3'd2
+  };
+  // Fourth configuration: five channels (a second datapath with one), a ring of 64 blocks, a
+  // short poll interval and interrupt pulse, other preselection bytes and a high ring base.
+  localparam cedar_pkg::cfg_t CFG_FIVE = '{
+      channels: 5'd5,
+      sclk_div: 16'd20,
+      mailbox_base: 24'h00_0800,
+      reply_base: 24'h00_0810,
+      ctrl_base: 24'h00_0830,
+      ring_base: 24'h10_0000,
+      ring_blocks: 9'd64,
+      staging_depth: 11'd256,
+      merge_fifo_depth: 4'd8,
+      presel_adc: 8'h21,
+      presel_clk: 8'h42,
+      presel_dac: 8'h63,
+      poll_interval: 16'd100,
+      irq_pulse_cycles: 8'd4,
+      flush_timeout: 32'd0,
+      long_pulse_limit: 16'd2000,
+      max_reads: 3'd4
+  };
   localparam realtime CLK_PERIOD = 2.5ns;
 
+  typedef enum int {
+    SEL_DEFAULT,
+    SEL_ALT,
+    SEL_ONE,
+    SEL_FIVE
+  } cfg_sel_e;
+
   logic clk = 1'b0;
-  logic use_alt;
+  cfg_sel_e selected;
   logic clk_default;
   logic clk_alt;
+  logic clk_one;
+  logic clk_five;
 
   always #(CLK_PERIOD / 2) clk = ~clk;
 
-  initial use_alt = $test$plusargs("cfg=alt");
-  assign clk_default = use_alt ? 1'b0 : clk;
-  assign clk_alt = use_alt ? clk : 1'b0;
+  initial begin
+    if ($test$plusargs("cfg=alt")) selected = SEL_ALT;
+    else if ($test$plusargs("cfg=one")) selected = SEL_ONE;
+    else if ($test$plusargs("cfg=five")) selected = SEL_FIVE;
+    else selected = SEL_DEFAULT;
+  end
+  assign clk_default = selected == SEL_DEFAULT ? clk : 1'b0;
+  assign clk_alt = selected == SEL_ALT ? clk : 1'b0;
+  assign clk_one = selected == SEL_ONE ? clk : 1'b0;
+  assign clk_five = selected == SEL_FIVE ? clk : 1'b0;
 
   top_pins_if pins (.clk(clk_default));
   cedar_mem_if mem (.clk_i(clk_default));
@@ -47,6 +106,12 @@ module tb_top;
   top_pins_if pins_alt (.clk(clk_alt));
   cedar_mem_if mem_alt (.clk_i(clk_alt));
   cedar_spi_if spi_alt (.clk_i(clk_alt));
+  top_pins_if pins_one (.clk(clk_one));
+  cedar_mem_if mem_one (.clk_i(clk_one));
+  cedar_spi_if spi_one (.clk_i(clk_one));
+  top_pins_if pins_five (.clk(clk_five));
+  cedar_mem_if mem_five (.clk_i(clk_five));
+  cedar_spi_if spi_five (.clk_i(clk_five));
 
   cedar_daq #(
       .CFG(CFG)
@@ -96,34 +161,100 @@ module tb_top;
       .spi_sdio_i     (spi_alt.sdio_s)
   );
 
+  cedar_daq #(
+      .CFG(CFG_ONE)
+  ) dut_one (
+      .clk_i          (clk_one),
+      .rst_ni         (pins_one.rst_n),
+      .doorbell_i     (pins_one.doorbell),
+      .reply_irq_o    (pins_one.reply_irq),
+      .block_irq_o    (pins_one.block_irq),
+      .sample_strobe_o(pins_one.sample_strobe),
+      .sample_i       (pins_one.sample[cedar_pkg::SAMPLE_W*CFG_ONE.channels-1:0]),
+      .mem_req_o      (mem_one.req),
+      .mem_we_o       (mem_one.we),
+      .mem_addr_o     (mem_one.addr),
+      .mem_wdata_o    (mem_one.wdata),
+      .mem_gnt_i      (mem_one.gnt),
+      .mem_rvalid_i   (mem_one.rvalid),
+      .mem_rdata_i    (mem_one.rdata),
+      .spi_sclk_o     (spi_one.sclk),
+      .spi_cs_no      (spi_one.cs_n),
+      .spi_sdio_o     (spi_one.sdio_m),
+      .spi_sdio_oe_o  (spi_one.sdio_oe),
+      .spi_sdio_i     (spi_one.sdio_s)
+  );
+
+  cedar_daq #(
+      .CFG(CFG_FIVE)
+  ) dut_five (
+      .clk_i          (clk_five),
+      .rst_ni         (pins_five.rst_n),
+      .doorbell_i     (pins_five.doorbell),
+      .reply_irq_o    (pins_five.reply_irq),
+      .block_irq_o    (pins_five.block_irq),
+      .sample_strobe_o(pins_five.sample_strobe),
+      .sample_i       (pins_five.sample[cedar_pkg::SAMPLE_W*CFG_FIVE.channels-1:0]),
+      .mem_req_o      (mem_five.req),
+      .mem_we_o       (mem_five.we),
+      .mem_addr_o     (mem_five.addr),
+      .mem_wdata_o    (mem_five.wdata),
+      .mem_gnt_i      (mem_five.gnt),
+      .mem_rvalid_i   (mem_five.rvalid),
+      .mem_rdata_i    (mem_five.rdata),
+      .spi_sclk_o     (spi_five.sclk),
+      .spi_cs_no      (spi_five.cs_n),
+      .spi_sdio_o     (spi_five.sdio_m),
+      .spi_sdio_oe_o  (spi_five.sdio_oe),
+      .spi_sdio_i     (spi_five.sdio_s)
+  );
+
   // +rtl_asserts_off leaves only the bench's procedural checks (scoreboard, models, SRAM and
   // SPI part checks): it shows what the bench finds without the design's own assertions.
   initial begin
     if ($test$plusargs("rtl_asserts_off")) $assertoff;
   end
 
-  // The unused instance sits in reset with its inputs idle.
+  // Bench-side presets of the selected chip's counters (see cedar_daq_checks), requested by
+  // the tests through top_tb_pkg and applied between clock edges.
+  always @(negedge clk) begin
+    top_tb_pkg::preset_t request;
+    while (top_tb_pkg::preset_queue.size() != 0) begin
+      request = top_tb_pkg::preset_queue.pop_front();
+      case (selected)
+        SEL_ALT:  dut_alt.u_bench_checks.preset(request, top_tb_pkg::preset_before);
+        SEL_ONE:  dut_one.u_bench_checks.preset(request, top_tb_pkg::preset_before);
+        SEL_FIVE: dut_five.u_bench_checks.preset(request, top_tb_pkg::preset_before);
+        default:  dut.u_bench_checks.preset(request, top_tb_pkg::preset_before);
+      endcase
+    end
+  end
+
+  // An unused instance sits in reset with its inputs idle.
+  task automatic idle_chip(virtual top_pins_if idle_pins, virtual cedar_mem_if idle_mem,
+                           virtual cedar_spi_if idle_spi);
+    idle_pins.rst_n = 1'b0;
+    idle_pins.doorbell = 1'b0;
+    idle_pins.sample = '0;
+    idle_mem.gnt = 1'b0;
+    idle_mem.rvalid = 1'b0;
+    idle_mem.rdata = '0;
+    idle_spi.sdio_s = 1'b1;
+  endtask
+
   initial begin
     top_tb_pkg::top_tests tests;
-    if ($test$plusargs("cfg=alt")) begin
-      pins.rst_n = 1'b0;
-      pins.doorbell = 1'b0;
-      pins.sample = '0;
-      mem.gnt = 1'b0;
-      mem.rvalid = 1'b0;
-      mem.rdata = '0;
-      spi.sdio_s = 1'b1;
-      tests = new(CFG_ALT, pins_alt, mem_alt, spi_alt);
-    end else begin
-      pins_alt.rst_n = 1'b0;
-      pins_alt.doorbell = 1'b0;
-      pins_alt.sample = '0;
-      mem_alt.gnt = 1'b0;
-      mem_alt.rvalid = 1'b0;
-      mem_alt.rdata = '0;
-      spi_alt.sdio_s = 1'b1;
-      tests = new(CFG, pins, mem, spi);
-    end
+    #0;
+    if (selected != SEL_DEFAULT) idle_chip(pins, mem, spi);
+    if (selected != SEL_ALT) idle_chip(pins_alt, mem_alt, spi_alt);
+    if (selected != SEL_ONE) idle_chip(pins_one, mem_one, spi_one);
+    if (selected != SEL_FIVE) idle_chip(pins_five, mem_five, spi_five);
+    case (selected)
+      SEL_ALT:  tests = new(CFG_ALT, pins_alt, mem_alt, spi_alt);
+      SEL_ONE:  tests = new(CFG_ONE, pins_one, mem_one, spi_one);
+      SEL_FIVE: tests = new(CFG_FIVE, pins_five, mem_five, spi_five);
+      default:  tests = new(CFG, pins, mem, spi);
+    endcase
     tests.run();
     $finish;
   end

@@ -6,6 +6,8 @@ class top_block_checker extends cedar_block_checker;
   int unsigned span_cycles[$];
   bit [7:0] span_type[$];
   int unsigned next_number;  // blocks taken since the last chip reset
+  top_block recent[$];  // the last blocks taken, newest last
+  localparam int unsigned RECENT_BLOCKS = 8;
 
   cedar_sram_model sram;
 
@@ -24,6 +26,8 @@ class top_block_checker extends cedar_block_checker;
     end
     span_cycles.push_back(int'(blk.exposed_cycle - blk.first_payload.cycle) + 1);
     span_type.push_back(wrapped.block_type());
+    recent.push_back(wrapped);
+    if (recent.size() > RECENT_BLOCKS) void'(recent.pop_front());
     sb.add_block(wrapped);
   endfunction
 

@@ -32,6 +32,10 @@ import "DPI-C" function void cedar_cmd_dpi_count(
   input longint unsigned amount
 );
 import "DPI-C" function longint unsigned cedar_cmd_dpi_counter(input int unsigned counter);
+import "DPI-C" function void cedar_cmd_dpi_set_counter(
+  input int unsigned     counter,
+  input longint unsigned value
+);
 import "DPI-C" function void cedar_cmd_dpi_set_flags(
   input int unsigned streaming,
   input int unsigned ring_full

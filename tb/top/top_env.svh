@@ -193,6 +193,17 @@ class top_env;
     sram.set_read_latency(lat_min, lat_max);
   endfunction
 
+  // Deposits value into a counter of the chip (see cedar_daq_checks) between clock edges and
+  // returns what it held just before.
+  task preset(preset_target_e target, longint unsigned value, output longint unsigned previous);
+    preset_t request;
+    request.target = target;
+    request.value  = value;
+    preset_queue.push_back(request);
+    while (preset_queue.size() != 0) @(posedge pins.clk);
+    previous = preset_before;
+  endtask
+
   function void inject_stray();
     sram.inject_stray();
     strays++;
@@ -258,10 +269,11 @@ class top_env;
       fail($sformatf(
            "%0d ring words written that belong to no exposed block", consumer.unexposed_words()));
     pc.status_cmd(reply, 1'b1);
-    if (reply.words[3] != sb.records_emitted)
+    // Preset counters are checked by their test.
+    if (!pc.counters_preset && reply.words[3] != sb.records_emitted)
       fail($sformatf(
            "final status: records emitted %0d, model %0d", reply.words[3], sb.records_emitted));
-    if (reply.words[5] != consumer.exposed)
+    if (!pc.counters_preset && reply.words[5] != consumer.exposed)
       fail($sformatf(
            "final status: blocks exposed %0d, consumer saw %0d", reply.words[5], consumer.exposed));
     if (spi.error_count() != 0) fail("SPI part models flagged errors");

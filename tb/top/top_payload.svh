@@ -35,6 +35,9 @@ class top_payload;
   longint unsigned cycle;  // rising edges since the bench started
   longint unsigned spi_activity;  // cycles with any SPI pin away from its idle level
   bit overrun_expected;  // one doorbell edge in flight is expected to be ignored
+  // Status counters were preset by the bench: words 1 .. 5 of a status reply are taken as
+  // they come and checked by the test; words 6 .. 8 still against the model.
+  bit counters_preset;
   int unsigned reply_timeout;
   bit [7:0] tag;
   int unsigned reset_generation;
@@ -164,6 +167,19 @@ class top_payload;
     return reply;
   endfunction
 
+  // One doorbell pulse whose rising edge falls between the clock edges after bench cycle
+  // at_cycle; irq_high tells whether reply_irq_o was high at that edge.
+  task ring_doorbell_at(longint unsigned at_cycle, output bit irq_high);
+    while (cycle < at_cycle) @(posedge pins.clk);
+    #(real'(rng.range(100, 2400)) / 1000.0);
+    replies_expected++;
+    irq_high = pins.reply_irq === 1'b1;
+    pins.doorbell = 1'b1;
+    repeat (rng.range(3, 6)) @(posedge pins.clk);
+    #(real'(rng.range(100, 2400)) / 1000.0);
+    pins.doorbell = 1'b0;
+  endtask
+
   // One doorbell pulse a few cycles long, edges between clock edges.
   task ring_doorbell(bit expect_reply);
     @(posedge pins.clk);
@@ -250,12 +266,20 @@ class top_payload;
   // doorbell and the interrupt, then taken into the expected reply.
   function void check_status_windows(top_reply reply, ref bit [31:0] expected[RW],
                                      input bit exact_drops);
-    longint unsigned samples = {reply.words[2][15:0], reply.words[1]};
+    longint unsigned samples;
     longint unsigned first = reply.ts_doorbell > DRAIN_PERIODS ?
         reply.ts_doorbell - DRAIN_PERIODS : 0;
     longint unsigned lo;
     longint unsigned hi;
     bit [31:0] state = reply.words[9];
+    samples = {reply.words[2][15:0], reply.words[1]};
+    last_samples = samples;
+    if (counters_preset) begin
+      for (int index = 1; index <= 5; index++) expected[index] = reply.words[index];
+      expected[9][cedar_pkg::STATE_STREAMING] = state[cedar_pkg::STATE_STREAMING];
+      expected[9][cedar_pkg::STATE_RING_FULL] = state[cedar_pkg::STATE_RING_FULL];
+      return;
+    end
     lo = longint'(cfg.channels) * first;
     hi = longint'(cfg.channels) * reply.ts_irq;
     if (samples < lo || samples > hi)

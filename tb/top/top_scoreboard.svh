@@ -2,7 +2,8 @@
 // chip reported, to the channel model, and checks every exposed block against the block
 // packer model: records bit-exact and in emission order, header fields, CRC and padding.
 // Drops are recognised as expected records missing from the stream; they must carry the gap
-// flag and the header drop count, and are allowed only where a test permits them.
+// flag and the header drop count, and are allowed only where a test permits them. With a
+// flush timeout configured, a padded block may also close a run window's block mid-run.
 class top_scoreboard;
   localparam int unsigned CH = cedar_pkg::MAX_CHANNELS;
   localparam int unsigned RPB = cedar_pkg::RECORDS_PER_BLOCK;
@@ -60,6 +61,14 @@ class top_scoreboard;
   // Records and drops.
   exp_rec_t expected[$];
   bit drops_allowed;
+  // flush_timeout is set: a padded event block may be closed by the timeout, with no stop and
+  // no records dropped after it; records missing after it are counted at the next block.
+  bit timeout_mode;
+  // A bench-side preset of the merge's pending gap count: the difference between the value
+  // deposited and the one it replaced, added to the next gap-flagged record's count.
+  longint gap_bias;
+  longint unsigned max_record_gap;  // largest gap count handed to the block model
+  int unsigned full_periods;  // periods in which every channel emitted a record
   // Merge-FIFO drops happen when a record arrives, and the gap flag goes to the next record
   // accepted into staging in time, which may precede the dropped record in stream order. With
   // loose_gaps a block's gap flags, drop flag, drop count and CRC are not taken from the block
@@ -115,6 +124,7 @@ class top_scoreboard;
     int unsigned long_limit = cfg.long_pulse_limit;
     this.cfg = cfg;
     channels = cfg.channels;
+    timeout_mode = cfg.flush_timeout != 0;
     block_model = cbm_dpi_new(ring_blocks, ring_base, ctrl_base);
     for (int ch = 0; ch < CH; ch++) chan_model[ch] = new(ch, long_limit);
     chip_reset();
@@ -125,6 +135,7 @@ class top_scoreboard;
     captures = 0;
     model_ts = 0;
     holds = 0;
+    gap_bias = 0;
     samples.delete();
     for (int ch = 0; ch < CH; ch++) begin
       chan_model[ch].reset();
@@ -271,6 +282,7 @@ class top_scoreboard;
       end
     end
     if (period_records > max_records_per_period) max_records_per_period = period_records;
+    if (period_records == channels) full_periods++;
     model_ts++;
   endfunction
 
@@ -434,7 +446,9 @@ class top_scoreboard;
       position = found + 1;
     end
     // A padded block closes a run window: every later record of that window was dropped.
-    if (padded) begin
+    // Under a flush timeout it may instead close a block mid-run: nothing is taken for granted
+    // then, and records missing after it are counted where the next block resumes the stream.
+    if (padded && !timeout_mode) begin
       if (!find_stop_after(expected[match_index[count-1]].emit_ts, stop_ts)) begin
         if (final_mode)
           fail($sformatf(
@@ -453,7 +467,7 @@ class top_scoreboard;
       if (blk.record_word(index, 0) [24+cedar_pkg::FLAG_GAP]) gap_records++;
       if (rec.word0[24+cedar_pkg::FLAG_OVER_RANGE]) over_range_records++;
       if (rec.word0[24+cedar_pkg::FLAG_LONG_PULSE]) long_records++;
-      if (cbm_dpi_record(block_model, rec.word0, rec.word1, rec.ts_full, carried_drops) != 0)
+      if (cbm_dpi_record(block_model, rec.word0, rec.word1, rec.ts_full, record_gap()) != 0)
         fail("block model refused a record");
       carried_drops = 0;
       records_matched++;
@@ -461,7 +475,10 @@ class top_scoreboard;
     end
     for (int index = 0; index < position; index++) void'(expected.pop_front());
     dropped_before_last = records_dropped;
-    if (padded) begin
+    if (padded && timeout_mode) begin
+      if (cbm_dpi_close(block_model) != 1) fail("block model had no open block to close");
+      padded_blocks++;
+    end else if (padded) begin
       int tail = 0;
       while (tail < expected.size() && expected[tail].emit_ts < stop_ts) tail++;
       if (tail > 0) note_drops(tail, blk.seq_number());
@@ -473,6 +490,20 @@ class top_scoreboard;
     event_blocks++;
     if (blk.flags() [cedar_pkg::BLK_FLAG_DROP]) drop_flag_blocks++;
     return 1'b1;
+  endfunction
+
+  // Gap count of the record now taken: the drops carried since the last one, with a preset's
+  // bias, saturating at 16 bits as the merge's pending gap count does.
+  local function int unsigned record_gap();
+    longint gap = longint'(carried_drops);
+    if (carried_drops != 0 && gap_bias != 0) begin
+      gap += gap_bias;
+      gap_bias = 0;
+    end
+    if (gap > longint'(16'hFFFF)) gap = longint'(16'hFFFF);
+    if (gap < 0) fail($sformatf("negative gap count %0d after a preset", gap));
+    if (longint'(max_record_gap) < gap) max_record_gap = 64'(gap);
+    return 32'(gap);
   endfunction
 
   local function void note_drops(int count, int unsigned block_number);

@@ -4,6 +4,28 @@ package top_tb_pkg;
   import cedar_tb_pkg::*;
   import cedar_spi_pkg::*;
 
+  // Bench-side presets of status counters and the record merge's gap count: a test queues a
+  // request, tb_top applies it to the selected chip between clock edges and leaves the value
+  // the register held just before in preset_before.
+  typedef enum int {
+    PRESET_SAMPLES,
+    PRESET_RECORDS,
+    PRESET_DROPS,
+    PRESET_BLOCKS,
+    PRESET_CMD_ERRORS,
+    PRESET_OVERRUNS,
+    PRESET_PROTO_ERRORS,
+    PRESET_GAP
+  } preset_target_e;
+
+  typedef struct {
+    preset_target_e  target;
+    longint unsigned value;
+  } preset_t;
+
+  preset_t preset_queue[$];
+  longint unsigned preset_before;
+
   `include "top_dpi.svh"
   `include "top_rng.svh"
   `include "top_channel_model.svh"

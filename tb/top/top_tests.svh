@@ -128,6 +128,11 @@ class top_tests;
       "random_init": test_random_init();
       "random_mix": test_random_mix();
       "ts_carry": test_ts_carry();
+      "flush_timeout": test_flush_timeout();
+      "doorbell_irq": test_doorbell_irq();
+      "saturate": test_saturate();
+      "record_rate": test_record_rate();
+      "ring_wrap": test_ring_wrap();
       default: fail($sformatf("unknown test '%s'", name));
     endcase
     $display("TEST PASSED");
@@ -261,8 +266,16 @@ class top_tests;
     source.rail_off[LONG_PULSE_CHANNEL] = 1'b1;
     long_start = sb.captures + 100;
     long_due = long_start + longint'(cfg.long_pulse_limit);
+    // Without channels 3 and 12 the long-pulse channel itself reaches the rails, outside the
+    // long pulse.
+    if (cfg.channels < 4) begin
+      source.amp_max[LONG_PULSE_CHANNEL] = 16000;
+      source.rail_off[LONG_PULSE_CHANNEL] = 1'b0;
+      source.hush_from[LONG_PULSE_CHANNEL] = long_start;
+      source.hush_until[LONG_PULSE_CHANNEL] = long_due + LONG_PULSE_EXTRA + LONG_HUSH_AFTER;
+    end
     long_dp_first = LONG_PULSE_CHANNEL - LONG_PULSE_CHANNEL % cedar_pkg::SLOTS_PER_DP;
-    long_dp_last = long_dp_first + cedar_pkg::SLOTS_PER_DP - 1;
+    long_dp_last  = long_dp_first + cedar_pkg::SLOTS_PER_DP - 1;
     if (long_dp_last >= int'(cfg.channels)) long_dp_last = int'(cfg.channels) - 1;
     for (int ch = long_dp_first; ch <= long_dp_last; ch++) begin
       if (ch == LONG_PULSE_CHANNEL) continue;
@@ -315,6 +328,7 @@ class top_tests;
   // --- simultaneous pulses -----------------------------------------------------------------
   task test_simultaneous();
     int unsigned rounds = 30;
+    int unsigned required = 0;  // four records a round, or as many as channels pulsed
     env.watchdog_limit = 400_000;
     // No noise: equal pulses on channels with different baselines then give equal filter
     // outputs, so their records fall due in the same period.
@@ -326,11 +340,12 @@ class top_tests;
       longint unsigned start = sb.captures + 20;
       bit all_channels = round % 6 >= 3;
       int first = all_channels ? 0 : 4;
-      int last = all_channels ? int'(cfg.channels) - 1 : 7;
+      int last = all_channels || cfg.channels < 8 ? int'(cfg.channels) - 1 : 7;
       // Below the rails for every baseline, so that equal pulses stay equal.
       int amp = rng.range(1500, 9000);
       int rise = rng.range(1, 5);
       int fall = rng.range(4, 20);
+      required += last - first + 1 < 4 ? last - first + 1 : 4;
       for (int ch = first; ch <= last; ch++) begin
         // Equal pulses in some rounds, different heights and shapes in the others.
         if (round % 2 == 0) source.add_pulse(start, ch, amp, rise, fall);
@@ -351,8 +366,8 @@ class top_tests;
     if (shallow_merge()) begin
       // Four records of one datapath in one period overflow a merge FIFO of two.
       if (sb.records_dropped == 0) fail("no merge-FIFO drop with simultaneous pulses");
-    end else if (sb.records_matched < 4 * rounds) begin
-      fail("fewer records than four per round");
+    end else if (sb.records_matched < required) begin
+      fail("fewer records than four per round (or than the channels of a round with fewer)");
     end
     if (!shallow_merge() && sb.records_matched != sb.records_emitted) fail("records missing");
   endtask
@@ -982,5 +997,414 @@ class top_tests;
         pc.per_status[cedar_pkg::ST_REFUSED_DEVICE] + pc.per_status[cedar_pkg::ST_REFUSED_CHANNEL] + pc.per_status[cedar_pkg::ST_REFUSED_BUSY],
         sb.total_matched + sb.records_matched, sb.total_dropped + sb.records_dropped,
         env.resets - resets_before);
+  endtask
+  // --- flush timeout -----------------------------------------------------------------------
+  // A few records, then none: the open block is closed, padded and exposed once flush_timeout
+  // periods have passed since it opened, its records bit-exact. The SRAM log gives the cycles
+  // from the request of the block's first payload word to that of its first pad word.
+  task test_flush_timeout();
+    localparam int unsigned ROUNDS = 5;
+    localparam longint unsigned SLACK_CYCLES = 12;
+    longint unsigned timeout_cycles = longint'(cfg.flush_timeout) * cedar_pkg::STAGE_CYCLES;
+    longint unsigned delay_min = 0;
+    longint unsigned delay_max = 0;
+    longint unsigned stop_delay;
+    int unsigned timeout_blocks = 0;
+    int unsigned exposed_before;
+    top_block blk;
+    if (cfg.flush_timeout == 0) fail("the configuration has no flush timeout");
+    env.watchdog_limit = (ROUNDS + 2) * (timeout_cycles + 30_000) + 100_000;
+    setup_channels(16'h0000, 2, 400, 6000);
+    source.set_rate_all(0);
+    env.wait_periods(200);
+    run_on();
+    for (int round = 0; round < int'(ROUNDS); round++) begin
+      longint unsigned emitted_before = sb.records_emitted;
+      int pulses = round == 0 ? 1 : rng.range(2, 6);
+      bit grant_high = round < int'(ROUNDS) - 1;
+      longint unsigned delay;
+      int unsigned count;
+      exposed_before = env.consumer.exposed;
+      if (grant_high) env.grant_always();
+      else env.grant_random(50, 8, 1, 4);
+      for (int index = 0; index < pulses; index++)
+      source.add_pulse(sb.captures + 10 + 60 * longint'(index), rng.range(0, cfg.channels - 1),
+                       rng.range(2000, 6000), 2, 6);
+      env.wait_blocks(exposed_before + 1, int'(timeout_cycles) + 240 * pulses + 40_000);
+      env.wait_cycles(20);
+      blk   = env.block_check.recent[$];
+      count = blk.count();
+      if (env.consumer.exposed != exposed_before + 1)
+        fail($sformatf(
+             "round %0d: %0d blocks exposed, expected 1",
+             round,
+             env.consumer.exposed - exposed_before
+             ));
+      if (!blk.flags() [cedar_pkg::BLK_FLAG_PADDED]) fail("the timed-out block is not padded");
+      if (count == 0 || count != sb.records_emitted - emitted_before)
+        fail($sformatf(
+             "round %0d: block of %0d records, the model emitted %0d",
+             round,
+             count,
+             sb.records_emitted - emitted_before
+             ));
+      delay = env.sram.last_write[blk.raw.address+cedar_addr_t'(
+          cedar_pkg::HEADER_WORDS+2*count)].req_cycle - blk.raw.first_payload.req_cycle;
+      $display(
+          "flush_timeout: round %0d: %0d records, first payload word to first pad word %0d cycles (%s)",
+          round, count, delay, grant_high ? "grant always high" : "grant random 50%");
+      if (delay + cedar_pkg::STAGE_CYCLES < timeout_cycles)
+        fail($sformatf(
+             "block closed %0d cycles after it opened, flush_timeout is %0d cycles",
+             delay,
+             timeout_cycles
+             ));
+      if (grant_high) begin
+        if (delay > timeout_cycles + SLACK_CYCLES)
+          fail($sformatf(
+               "block closed %0d cycles after it opened, flush_timeout is %0d cycles",
+               delay,
+               timeout_cycles
+               ));
+        if (delay_min == 0 || delay < delay_min) delay_min = delay;
+        if (delay > delay_max) delay_max = delay;
+      end
+      timeout_blocks++;
+      env.wait_periods(rng.range(10, 300));
+    end
+    // A stop before the timeout pads the open block at once; the empty ring then stays quiet
+    // past the timeout.
+    env.grant_always();
+    exposed_before = env.consumer.exposed;
+    source.add_pulse(sb.captures + 10, 0, 5000, 2, 6);
+    env.wait_periods(150);
+    stop_off();
+    env.wait_cycles(20);
+    blk = env.block_check.recent[$];
+    if (env.consumer.exposed != exposed_before + 1 || !blk.flags() [cedar_pkg::BLK_FLAG_PADDED])
+      fail("stop before the timeout did not expose one padded block");
+    stop_delay = env.sram.last_write[blk.raw.address+cedar_addr_t'(
+        cedar_pkg::HEADER_WORDS+2*blk.count())].req_cycle - blk.raw.first_payload.req_cycle;
+    if (stop_delay >= timeout_cycles) fail("the stop's block was closed by the timeout");
+    env.wait_cycles(int'(timeout_cycles) + 4000);
+    if (env.consumer.exposed != exposed_before + 1) fail("a block was exposed after the stop");
+    env.finish(name);
+    $display(
+        "flush_timeout: %0d blocks closed by the timeout, padded, records bit-exact; first payload word to first pad word %0d..%0d cycles with grant always high (target flush_timeout %0d periods = %0d cycles, allowed %0d..%0d)",
+        timeout_blocks, delay_min, delay_max, cfg.flush_timeout, timeout_cycles,
+        timeout_cycles - cedar_pkg::STAGE_CYCLES, timeout_cycles + SLACK_CYCLES);
+    $display("flush_timeout: a stop %0d cycles after the block opened padded it at once",
+             stop_delay);
+  endtask
+
+  // --- doorbell edge during the reply interrupt pulse ----------------------------------------
+  // The specification's doorbell rule: a command that has replied is done, so an edge while
+  // reply_irq_o is still high starts the next command. The edge is placed at every cycle of
+  // the pulse (a sample of them for a long pulse), after an echo, and the next command (echo
+  // or status) must reply, checked against the model, with no overrun counted.
+  task test_doorbell_irq();
+    int unsigned pulse = cfg.irq_pulse_cycles;
+    int positions[$];
+    int unsigned latency_max = 0;
+    int position_min = int'(pulse);
+    int position_max = 0;
+    top_reply reply;
+    env.watchdog_limit = 600_000;
+    pc.reply_timeout   = 20_000;
+    if (pulse <= 24) begin
+      for (int position = 0; position < int'(pulse); position++) positions.push_back(position);
+    end else begin
+      positions = '{0, 1, 2, int'(pulse) - 3, int'(pulse) - 2, int'(pulse) - 1};
+      repeat (18) positions.push_back(rng.range(3, int'(pulse) - 4));
+    end
+    foreach (positions[index]) begin
+      top_reply first;
+      top_reply second;
+      bit [31:0] args[$];
+      bit irq_high = 1'b0;
+      bit rung = 1'b0;
+      bit second_status = index % 3 == 2;
+      int position = positions[index];
+      // The edge is placed from the falling clock edge that first sees the pulse.
+      fork
+        begin
+          bit irq_q = 1'b1;
+          forever begin
+            @(negedge env.pins.clk);
+            if (env.pins.reply_irq === 1'b1 && !irq_q) break;
+            irq_q = env.pins.reply_irq === 1'b1;
+          end
+          pc.ring_doorbell_at(pc.cycle + longint'(position), irq_high);
+          rung = 1'b1;
+        end
+      join_none
+      repeat (rng.range(0, 6)) args.push_back(rng.next32());
+      first = pc.prepare(pc.command_word(cedar_pkg::OP_ECHO, args.size()), args);
+      sb.hold();
+      pc.mark_doorbell(first);
+      pc.ring_doorbell(1'b1);
+      pc.wait_reply(first);
+      pc.check_reply(first, 1'b0);
+      sb.release_hold();
+      expect_status(first, cedar_pkg::ST_OK);
+      // The next command's mailbox is in place before the chip can read it (the doorbell
+      // synchronizer alone takes two cycles).
+      args.delete();
+      if (second_status) begin
+        second = pc.prepare(pc.command_word(cedar_pkg::OP_STATUS, 0), args);
+      end else begin
+        repeat (rng.range(1, 8)) args.push_back(rng.next32());
+        second = pc.prepare(pc.command_word(cedar_pkg::OP_ECHO, args.size()), args);
+        sb.hold();
+      end
+      pc.mark_doorbell(second);
+      while (!rung) env.wait_cycles(1);
+      if (!irq_high)
+        fail($sformatf(
+             "test error: the doorbell edge at cycle %0d of the pulse came after it", position));
+      pc.wait_reply(second);
+      pc.check_reply(second, 1'b0);
+      if (!second_status) sb.release_hold();
+      expect_status(second, cedar_pkg::ST_OK);
+      if (second.latency() > latency_max) latency_max = second.latency();
+      if (position < position_min) position_min = position;
+      if (position > position_max) position_max = position;
+      env.wait_cycles(int'(pulse) + rng.range(2, 20));
+    end
+    // The model counts no overrun: a status reply compares the count exactly.
+    pc.status_cmd(reply);
+    if (reply.words[7] != 0) fail($sformatf("%0d doorbell overruns counted", reply.words[7]));
+    env.finish(name);
+    $display(
+        "doorbell_irq: %0d doorbell edges inside the reply pulse (irq_pulse_cycles %0d, cycles %0d..%0d of it): each started its command, replies checked, overruns 0; doorbell to reply at most %0d cycles",
+        positions.size(), pulse, position_min, position_max, latency_max);
+  endtask
+
+  // --- saturation of the counters ------------------------------------------------------------
+  // Bench-side presets bring each 32-bit status counter, the 48-bit sample counter and the
+  // record merge's 16-bit pending gap count close to their maxima; events then pass them.
+  // The status command reads each back at its maximum, twice, and the block holding the
+  // record that carries the saturated gap count matches the block model.
+  task test_saturate();
+    localparam longint unsigned MAX16 = 64'hFFFF;
+    localparam longint unsigned MAX32 = 64'hFFFF_FFFF;
+    localparam longint unsigned MAX48 = 64'hFFFF_FFFF_FFFF;
+    localparam int unsigned CNT_CMD_ERRORS = 4;
+    localparam int unsigned CNT_OVERRUNS = 5;
+    localparam int unsigned CNT_PROTO = 6;
+    top_reply reply;
+    longint unsigned previous;
+    longint unsigned gap_preset = MAX16 - 3;
+    longint unsigned samples;
+    int unsigned gap_tries = 0;
+    bit [31:0] args[$];
+    env.watchdog_limit = 1_500_000;
+    sb.drops_allowed   = 1'b1;
+    setup_channels(16'h0F0F, 2, 200, 6000);
+    source.set_rate_all(4000);
+    source.fall_max = 8;
+    env.wait_periods(200);
+    run_on();
+    env.wait_periods(300);
+    // Counters the model keeps are checked at the preset, then set in the model as well.
+    env.preset(PRESET_CMD_ERRORS, MAX32 - 2, previous);
+    if (previous != cedar_cmd_dpi_counter(CNT_CMD_ERRORS))
+      fail("command errors previous the preset");
+    cedar_cmd_dpi_set_counter(CNT_CMD_ERRORS, MAX32 - 2);
+    env.preset(PRESET_OVERRUNS, MAX32 - 1, previous);
+    if (previous != cedar_cmd_dpi_counter(CNT_OVERRUNS)) fail("overruns previous the preset");
+    cedar_cmd_dpi_set_counter(CNT_OVERRUNS, MAX32 - 1);
+    env.preset(PRESET_PROTO_ERRORS, MAX32 - 1, previous);
+    if (previous != cedar_cmd_dpi_counter(CNT_PROTO)) fail("protocol errors previous the preset");
+    cedar_cmd_dpi_set_counter(CNT_PROTO, MAX32 - 1);
+    env.preset(PRESET_SAMPLES, MAX48 - 300 * longint'(cfg.channels), previous);
+    env.preset(PRESET_RECORDS, MAX32 - 5, previous);
+    env.preset(PRESET_DROPS, MAX32 - 5, previous);
+    env.preset(PRESET_BLOCKS, MAX32 - 1, previous);
+    pc.counters_preset = 1'b1;
+    // Right after the presets: every count at or above its preset (none wrapped).
+    pc.status_cmd(reply);
+    samples = {reply.words[2][15:0], reply.words[1]};
+    if (samples < MAX48 - 300 * longint'(cfg.channels) || reply.words[3] < MAX32 - 5 ||
+        reply.words[4] < MAX32 - 5 || reply.words[5] < MAX32 - 1)
+      fail($sformatf(
+           "status after the presets: samples %0h records %0h drops %0h blocks %0h",
+           samples,
+           reply.words[3],
+           reply.words[4],
+           reply.words[5]
+           ));
+    // Command errors, overruns and protocol errors past their maxima.
+    for (int index = 0; index < 3; index++)
+      send_and_recover(raw_word(cedar_pkg::CMD_SYNC, 0, 8'h7E), 0, cedar_pkg::ST_ERR_OPCODE);
+    for (int index = 0; index < 2; index++) doorbell_overrun();
+    for (int index = 0; index < 3; index++) begin
+      env.wait_cycles(50);
+      env.inject_stray();
+      cedar_cmd_dpi_count(CNT_PROTO, 1);
+    end
+    env.wait_cycles(50);
+    // Records dropped past the maximum while grant is withheld; the pending gap count preset
+    // while drops are pending, so the next record accepted carries a saturated count.
+    env.sram.withhold_until = 1'b1;
+    env.wait_periods(1000);
+    do begin
+      env.preset(PRESET_GAP, gap_preset, previous);
+      gap_tries++;
+      if (previous == 0) env.wait_periods(4);
+    end while (previous == 0 && gap_tries < 200);
+    if (previous == 0) fail("no drop pending during the grant withholding");
+    sb.gap_bias = longint'(gap_preset) - longint'(previous);
+    env.wait_periods(500);
+    env.sram.withhold_until = 1'b0;
+    env.wait_periods(1500);
+    for (int round = 0; round < 2; round++) begin
+      pc.status_cmd(reply);
+      samples = {reply.words[2][15:0], reply.words[1]};
+      $display(
+          "saturate: status %0d: samples %012h records %08h dropped %08h blocks %08h errors %08h overruns %08h protocol %08h state %0h",
+          round, samples, reply.words[3], reply.words[4], reply.words[5], reply.words[6],
+          reply.words[7], reply.words[8], reply.words[9]);
+      if (samples != MAX48) fail($sformatf("sample counter %012h, not at its maximum", samples));
+      for (int index = 3; index <= 8; index++)
+      if (reply.words[index] != MAX32)
+        fail($sformatf("status word %0d is %08h, not at its maximum", index, reply.words[index]));
+      // One more event of each kind the bench makes, then the same maxima again.
+      send_and_recover(raw_word(8'h5A, 0, cedar_pkg::OP_STATUS), 0, cedar_pkg::ST_ERR_SYNC);
+      env.inject_stray();
+      cedar_cmd_dpi_count(CNT_PROTO, 1);
+      env.wait_periods(400);
+    end
+    stop_off();
+    env.grant_always();
+    env.finish(name);
+    $display(
+        "saturate: 32-bit counters (records, dropped, blocks, command errors, overruns, protocol errors) and the 48-bit sample counter preset below their maxima, passed them and read back at the maximum twice (target: saturate, never wrap)");
+    $display(
+        "saturate: pending gap count preset to %04h with %0d drops pending; largest gap count of a record %04h (target ffff), blocks with the drop flag %0d, records matched %0d, dropped %0d",
+        gap_preset, previous, sb.max_record_gap, sb.drop_flag_blocks, sb.records_matched,
+        sb.records_dropped);
+    if (sb.max_record_gap != MAX16) fail("no record carried the saturated gap count");
+  endtask
+
+  // One doorbell overrun: an SPI frame runs, a second doorbell is held, a third is ignored.
+  task doorbell_overrun();
+    top_reply first;
+    top_reply held;
+    bit [31:0] words[$];
+    words.push_back({8'h00, cfg.presel_clk, 1'b0, 7'h12, 8'h34});
+    first = pc.prepare(pc.command_word(cedar_pkg::OP_SPI, 1), words);
+    sb.hold();
+    pc.mark_doorbell(first);
+    pc.ring_doorbell(1'b1);
+    while (env.spi_pins.cs_n !== 1'b0) env.wait_cycles(1);
+    words.delete();
+    words.push_back(rng.next32());
+    held = pc.prepare(pc.command_word(cedar_pkg::OP_ECHO, 1), words);
+    pc.ring_doorbell(1'b1);
+    pc.ring_doorbell(1'b0);
+    if (env.spi_pins.cs_n !== 1'b0) fail("test error: the SPI frame ended before the overrun");
+    cedar_cmd_dpi_count(5, 1);
+    pc.wait_reply(first);
+    pc.check_reply(first, 1'b0);
+    pc.mark_doorbell(held);
+    pc.wait_reply(held);
+    pc.check_reply(held, 1'b0);
+    sb.release_hold();
+  endtask
+
+  // --- record rate ---------------------------------------------------------------------------
+  // Every channel pulses in the same sample period, in bursts spacing periods apart: each
+  // burst is one period with a record from every channel, all kept and bit-exact.
+  task test_record_rate();
+    int unsigned bursts = 40;
+    int unsigned spacing = 64;
+    longint unsigned first_start;
+    void'($value$plusargs("bursts=%d", bursts));
+    void'($value$plusargs("spacing=%d", spacing));
+    env.watchdog_limit = 4 * bursts * spacing + 300_000;
+    setup_channels(16'h0000, 0, 100, 100);
+    for (int ch = 0; ch < int'(cfg.channels); ch++) begin
+      top_reply reply;
+      pc.coef_cmd(ch, 32'hC000, 32'hB000, 32'd250, reply);
+      expect_status(reply, cedar_pkg::ST_OK);
+    end
+    source.set_rate_all(0);
+    env.wait_periods(100);
+    run_on();
+    first_start = sb.captures + 20;
+    for (int burst = 0; burst < int'(bursts); burst++) begin
+      int amp = rng.range(1500, 9000);
+      int rise = rng.range(1, 2);
+      int fall = rng.range(2, 4);
+      for (int ch = 0; ch < int'(cfg.channels); ch++)
+      source.add_pulse(first_start + longint'(burst) * spacing, ch, amp, rise, fall);
+    end
+    env.wait_periods(int'(first_start + longint'(bursts) * spacing + 100 - sb.captures));
+    stop_off();
+    env.finish(name);
+    $display(
+        "record_rate: %0d bursts of %0d records in one sample period, %0d periods apart: periods with a record from every channel %0d, records %0d of %0d bit-exact, dropped %0d (target 0)",
+        bursts, cfg.channels, spacing, sb.full_periods, sb.records_matched, sb.records_emitted,
+        sb.records_dropped);
+    if (sb.full_periods != bursts)
+      fail($sformatf(
+           "%0d periods with a record from every channel, %0d bursts", sb.full_periods, bursts));
+    if (sb.records_dropped != 0 || sb.records_matched != sb.records_emitted)
+      fail("records dropped in the bursts");
+  endtask
+
+  // --- a large ring through its wrap with a slow consumer ------------------------------------
+  // A stream fills the whole ring (the writer then polls), a consumer that releases each block
+  // tens of thousands of cycles after its exposure takes it past two wraps, and event blocks
+  // follow in the reused slots; every block is checked against the block model at its slot.
+  task test_ring_wrap();
+    int unsigned ring = cfg.ring_blocks;
+    int unsigned target = 2 * ring + ring / 2;
+    int unsigned polls_held;
+    int unsigned polls_slow;
+    int unsigned stream_end;
+    top_reply reply;
+    env.watchdog_limit = 3_000_000;
+    setup_channels(16'h0000, 2, 400, 6000);
+    source.set_rate_all(0);
+    env.consumer.hold = 1'b1;
+    pc.stream_cmd(0, reply);
+    expect_status(reply, cedar_pkg::ST_OK);
+    env.wait_blocks(ring, ring * 1100 + 20_000);
+    polls_held = env.consumer.consumer_reads.size();
+    env.wait_cycles(2000 + 8 * int'(cfg.poll_interval));
+    if (env.consumer.exposed != ring) fail("a block was exposed with the ring full");
+    pc.status_cmd(reply);
+    if (!reply.words[9][cedar_pkg::STATE_RING_FULL]) fail("ring-full state bit not set");
+    polls_held = env.consumer.consumer_reads.size() - polls_held;
+    polls_slow = env.consumer.consumer_reads.size();
+    env.consumer.delay_min = ring * 700;
+    env.consumer.delay_max = ring * 1400;
+    env.consumer.hold = 1'b0;
+    env.wait_blocks(target, target * 3000 + 300_000);
+    stop_off();
+    stream_end = env.consumer.exposed;
+    polls_slow = env.consumer.consumer_reads.size() - polls_slow;
+    // Event blocks once the slow consumer has released every slot.
+    env.consumer.delay_min = 0;
+    env.consumer.delay_max = 64;
+    while (env.consumer.consumed != env.consumer.exposed) env.wait_cycles(100);
+    source.rise_max = 3;
+    source.fall_min = 2;
+    source.fall_max = 5;
+    source.gap_min  = 2;
+    source.set_rate_all(20000);
+    run_on();
+    env.wait_blocks(stream_end + 4, 400_000);
+    stop_off();
+    source.set_rate_all(0);
+    env.finish(name);
+    $display(
+        "ring_wrap: ring of %0d blocks: %0d stream blocks (%0d wraps), %0d event blocks after them; consumer-index polls %0d with the ring held full, %0d under the slow consumer; every block at its slot and bit-exact (%0d checked)",
+        ring, sb.stream_blocks, sb.stream_blocks / ring, sb.event_blocks, polls_held, polls_slow,
+        sb.blocks_checked);
+    if (sb.stream_blocks < target || sb.event_blocks < 4) fail("the ring did not wrap twice");
+    if (polls_slow == 0) fail("the slow consumer never left the ring full");
   endtask
 endclass

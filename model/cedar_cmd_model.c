@@ -32,6 +32,7 @@ int cedar_cmd_args(uint8_t opcode) {
     case CEDAR_OP_STOP: return 0;
     case CEDAR_OP_STATUS: return 0;
     case CEDAR_OP_CHAN_CFG: return 2;
+    case CEDAR_OP_REG: return 2;
     default: return -2;
   }
 }
@@ -157,14 +158,30 @@ void cedar_cmd_decode(const cedar_cmd_cfg_t *cfg, const cedar_cmd_state_t *state
         cedar_cmd_status_words(state, &result->reply[1]);
         result->payload_words = CEDAR_STATUS_REPLY_WORDS;
         break;
+      case CEDAR_OP_REG:
+        /* One transfer whatever its outcome; the outcome gives the status. */
+        result->effect = CEDAR_FX_REG;
+        result->reg_write = (int)((mailbox[1] >> CEDAR_REG_WRITE_BIT) & 1u);
+        result->reg_addr = mailbox[1] & CEDAR_REG_ADDR_MASK;
+        result->reg_wdata = mailbox[2];
+        if (env->reg_outcome == CEDAR_REG_SLVERR) {
+          result->status = CEDAR_ST_REG_SLVERR;
+        } else if (env->reg_outcome == CEDAR_REG_TIMEOUT) {
+          result->status = CEDAR_ST_REG_TIMEOUT;
+        } else if (!result->reg_write) {
+          result->reply[1] = env->reg_rdata;
+          result->payload_words = 1;
+        }
+        break;
       default:
         break;
     }
-    /* A refusal has no payload and no effect. */
+    /* A refusal has no payload and no effect; a failed register access has no payload,
+     * but its transfer took place. */
     if (result->status != CEDAR_ST_OK) {
       memset(result->reply, 0, sizeof(result->reply));
       result->payload_words = 0;
-      result->effect = CEDAR_FX_NONE;
+      if (result->effect != CEDAR_FX_REG) result->effect = CEDAR_FX_NONE;
     }
   }
   result->reply[0] = ((uint32_t)result->status << 24) | ((uint32_t)tag << 16) |

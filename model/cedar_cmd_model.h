@@ -28,6 +28,7 @@ extern "C" {
 #define CEDAR_OP_STOP 0x06u
 #define CEDAR_OP_STATUS 0x07u
 #define CEDAR_OP_CHAN_CFG 0x08u
+#define CEDAR_OP_REG 0x09u
 
 /* Status codes. */
 #define CEDAR_ST_OK 0x00u
@@ -38,6 +39,12 @@ extern "C" {
 #define CEDAR_ST_REFUSED_DEVICE 0x05u
 #define CEDAR_ST_REFUSED_CHANNEL 0x06u
 #define CEDAR_ST_REFUSED_BUSY 0x07u
+#define CEDAR_ST_REG_SLVERR 0x08u
+#define CEDAR_ST_REG_TIMEOUT 0x09u
+
+/* Register access (opcode 0x09), argument word 1: write bit, block number and register. */
+#define CEDAR_REG_WRITE_BIT 31u
+#define CEDAR_REG_ADDR_MASK 0xFFFu
 
 /* Bits of the status reply's state word. */
 #define CEDAR_STATE_RUNNING 0x1u
@@ -68,8 +75,16 @@ typedef enum {
   CEDAR_FX_SPI = 3,       /* one SPI frame: spi_frame */
   CEDAR_FX_RUN = 4,       /* run raised */
   CEDAR_FX_STOP = 5,      /* run lowered, drain, flush */
-  CEDAR_FX_STREAM = 6     /* stream start with stream_blocks */
+  CEDAR_FX_STREAM = 6,    /* stream start with stream_blocks */
+  CEDAR_FX_REG = 7        /* one register-port transfer: reg_write, reg_addr, reg_wdata */
 } cedar_cmd_effect_t;
+
+/* How the register port answered a transfer. */
+typedef enum {
+  CEDAR_REG_OK = 0,      /* ready with slverr low */
+  CEDAR_REG_SLVERR = 1,  /* ready with slverr high */
+  CEDAR_REG_TIMEOUT = 2  /* no ready within REG_TIMEOUT_CYCLES access cycles */
+} cedar_reg_outcome_t;
 
 typedef struct {
   unsigned channels; /* CFG.channels, 1..16 */
@@ -93,6 +108,8 @@ typedef struct {
   uint64_t ts_stop;  /* timestamp of the first stopped period after stop */
   uint64_t ts_apply; /* timestamp of the switching sample of a bank write */
   uint8_t spi_rdata; /* byte the addressed part returns on a read */
+  cedar_reg_outcome_t reg_outcome; /* how the register port answered */
+  uint32_t reg_rdata;              /* read data with ready, on a read */
 } cedar_cmd_env_t;
 
 typedef struct {
@@ -107,6 +124,9 @@ typedef struct {
   uint32_t chan_cfg;                    /* chan_cfg_t word, reserved bits cleared */
   uint32_t spi_frame;                   /* 24-bit frame */
   uint32_t stream_blocks;               /* 0: until stop */
+  int reg_write;                        /* register transfer: 1 write, 0 read */
+  uint32_t reg_addr;                    /* 12 bits: block number 11:8, register 7:0 */
+  uint32_t reg_wdata;
 } cedar_cmd_result_t;
 
 /* State after reset: not running, not streaming, every counter zero. */

@@ -27,6 +27,10 @@
  *   import "DPI-C" function void cedar_cmd_dpi_set_mailbox(input int unsigned index,
  *       input int unsigned word);
  *     Mailbox image word 0..15 (word 0 the command word).
+ *   import "DPI-C" function void cedar_cmd_dpi_set_reg(input int unsigned outcome,
+ *       input int unsigned rdata);
+ *     How the register port answers the next register access: 0 ready, 1 ready with slave
+ *     error, 2 no ready in time; rdata the read data with ready. Kept until set again.
  *   import "DPI-C" function int unsigned cedar_cmd_dpi_decode(input longint unsigned ts_run,
  *       input longint unsigned ts_stop, input longint unsigned ts_apply,
  *       input byte unsigned spi_rdata);
@@ -39,10 +43,11 @@
  *     Reply word index (0 the header, 1.. the payload).
  *   import "DPI-C" function int unsigned cedar_cmd_dpi_effect();
  *     0 none, 1 coefficient bank write, 2 channel-configuration bank write, 3 SPI frame,
- *     4 run, 5 stop, 6 stream start.
+ *     4 run, 5 stop, 6 stream start, 7 register transfer.
  *   import "DPI-C" function int unsigned cedar_cmd_dpi_field(input int unsigned field);
  *     Effect arguments: 0 channel, 1 k1, 2 k2, 3 threshold, 4 chan_cfg word (reserved bits
- *     cleared), 5 SPI frame (24 bits), 6 stream block count.
+ *     cleared), 5 SPI frame (24 bits), 6 stream block count, 7 register write (1) or read
+ *     (0), 8 register address (12 bits), 9 register write data.
  *   import "DPI-C" function int unsigned cedar_cmd_dpi_status_word(input int unsigned index);
  *     Status reply payload word index (1 .. 9) of the current state, as a status command
  *     would reply now; the streaming and ring-full bits as last set. 0 for other indexes.
@@ -59,6 +64,8 @@ static cedar_cmd_cfg_t model_cfg = {16u, 0x80u, 0x84u, 0x85u};
 static cedar_cmd_state_t model_state;
 static uint32_t model_mailbox[CEDAR_MAILBOX_WORDS];
 static cedar_cmd_result_t model_result;
+static cedar_reg_outcome_t model_reg_outcome = CEDAR_REG_OK;
+static uint32_t model_reg_rdata;
 
 void cedar_cmd_dpi_init(uint32_t channels, uint8_t presel_adc, uint8_t presel_clk,
                         uint8_t presel_dac) {
@@ -104,6 +111,13 @@ void cedar_cmd_dpi_set_mailbox(uint32_t index, uint32_t word) {
   if (index < CEDAR_MAILBOX_WORDS) model_mailbox[index] = word;
 }
 
+void cedar_cmd_dpi_set_reg(uint32_t outcome, uint32_t rdata) {
+  model_reg_outcome = outcome == 1u   ? CEDAR_REG_SLVERR
+                      : outcome == 2u ? CEDAR_REG_TIMEOUT
+                                      : CEDAR_REG_OK;
+  model_reg_rdata = rdata;
+}
+
 uint32_t cedar_cmd_dpi_decode(uint64_t ts_run, uint64_t ts_stop, uint64_t ts_apply,
                               uint8_t spi_rdata) {
   cedar_cmd_env_t env;
@@ -111,6 +125,8 @@ uint32_t cedar_cmd_dpi_decode(uint64_t ts_run, uint64_t ts_stop, uint64_t ts_app
   env.ts_stop = ts_stop & CEDAR_TS_MASK;
   env.ts_apply = ts_apply & CEDAR_TS_MASK;
   env.spi_rdata = spi_rdata;
+  env.reg_outcome = model_reg_outcome;
+  env.reg_rdata = model_reg_rdata;
   cedar_cmd_decode(&model_cfg, &model_state, &env, model_mailbox, &model_result);
   return model_result.status;
 }
@@ -132,6 +148,9 @@ uint32_t cedar_cmd_dpi_field(uint32_t field) {
     case 4: return model_result.chan_cfg;
     case 5: return model_result.spi_frame;
     case 6: return model_result.stream_blocks;
+    case 7: return (uint32_t)model_result.reg_write;
+    case 8: return model_result.reg_addr;
+    case 9: return model_result.reg_wdata;
     default: return 0u;
   }
 }

@@ -4,6 +4,8 @@ rtl/cedar_sync.sv
 rtl/cedar_spi_master.sv
 rtl/cedar_cmd_ctrl.sv
 tb/common/cedar_rng_pkg.sv
+tb/common/cedar_reg_if.sv
+tb/common/cedar_reg_pkg.sv
 tb/common/cedar_mem_if.sv
 tb/common/cedar_tb_pkg.sv
 tb/common/cedar_spi_if.sv

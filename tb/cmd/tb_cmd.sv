@@ -1,14 +1,17 @@
 // tb_cmd: unit test of cedar_cmd_ctrl with the SRAM model, a real cedar_spi_master and the
-// three SPI part models, and bench models of the datapath banks, the capture report, the block
-// writer, the record merge and the counter events. Expected replies and side effects come from
+// three SPI part models, a register-file slave on the register master port, and bench models
+// of the datapath banks, the capture report, the block writer, the record merge and the
+// counter events. Expected replies and side effects come from
 // the C command model over DPI-C; the bench checks the memory traffic, pins and handshakes.
-// Plusargs: +seed=N, +test=basic|errors|refusals|bank_busy|doorbell|counters|reset|random|wrap|all,
+// Plusargs: +seed=N,
+// +test=basic|errors|refusals|bank_busy|doorbell|counters|reset|random|wrap|reg|all,
 // +commands=N (random test length).
 module tb_cmd;
   timeunit 1ns; timeprecision 1ps;
   import cedar_pkg::*;
   import cedar_spi_pkg::*;
   import cedar_tb_pkg::*;
+  import cedar_reg_pkg::*;
 
   // The bench's configuration: 13 channels (a partly used last datapath), fast SCLK, the
   // memory areas away from their defaults, fewer outstanding reads than the maximum.
@@ -57,6 +60,10 @@ module tb_cmd;
     input int unsigned index,
     input int unsigned word
   );
+  import "DPI-C" function void cedar_cmd_dpi_set_reg(
+    input int unsigned outcome,
+    input int unsigned rdata
+  );
   import "DPI-C" function int unsigned cedar_cmd_dpi_decode(
     input longint unsigned ts_run,
     input longint unsigned ts_stop,
@@ -84,6 +91,10 @@ module tb_cmd;
   localparam int unsigned FX_RUN = 4;
   localparam int unsigned FX_STOP = 5;
   localparam int unsigned FX_STREAM = 6;
+  localparam int unsigned FX_REG = 7;
+  localparam int unsigned REG_OK = 0;
+  localparam int unsigned REG_SLVERR = 1;
+  localparam int unsigned REG_TIMEOUT = 2;
   localparam int unsigned FIELD_CHANNEL = 0;
   localparam int unsigned FIELD_K1 = 1;
   localparam int unsigned FIELD_K2 = 2;
@@ -91,6 +102,9 @@ module tb_cmd;
   localparam int unsigned FIELD_CHAN_CFG = 4;
   localparam int unsigned FIELD_SPI_FRAME = 5;
   localparam int unsigned FIELD_STREAM_BLOCKS = 6;
+  localparam int unsigned FIELD_REG_WRITE = 7;
+  localparam int unsigned FIELD_REG_ADDR = 8;
+  localparam int unsigned FIELD_REG_WDATA = 9;
   // Fields of chan_cfg_t the bank takes (the reserved bits are ignored).
   localparam logic [31:0] CHAN_CFG_FIELDS = 32'hFF3F_FFF3;
 
@@ -111,9 +125,12 @@ module tb_cmd;
   cmd_env_if #(.NDP(NDP)) env_if (.clk_i(clk));
   cedar_mem_if mem_if (.clk_i(clk));
   cedar_spi_if spi_if (.clk_i(clk));
+  cedar_reg_if reg_if (.clk_i(clk));
 
   mem_req_t mem_req;
   mem_rsp_t mem_rsp;
+  reg_req_t reg_req;
+  reg_rsp_t reg_rsp;
   logic doorbell_sync;
   logic sdio_sync;
 
@@ -124,6 +141,14 @@ module tb_cmd;
   assign mem_rsp.gnt = mem_if.gnt;
   assign mem_rsp.rvalid = mem_if.rvalid;
   assign mem_rsp.rdata = mem_if.rdata;
+  assign reg_if.sel = reg_req.sel;
+  assign reg_if.enable = reg_req.enable;
+  assign reg_if.write = reg_req.write;
+  assign reg_if.addr = reg_req.addr;
+  assign reg_if.wdata = reg_req.wdata;
+  assign reg_rsp.ready = reg_if.ready;
+  assign reg_rsp.rdata = reg_if.rdata;
+  assign reg_rsp.slverr = reg_if.slverr;
 
   // The doorbell pin reaches the controller through the top's synchronizer.
   cedar_sync #(
@@ -146,6 +171,8 @@ module tb_cmd;
       .rst_ni           (env_if.rst_n),
       .mem_req_o        (mem_req),
       .mem_rsp_i        (mem_rsp),
+      .reg_req_o        (reg_req),
+      .reg_rsp_i        (reg_rsp),
       .doorbell_i       (doorbell_sync),
       .reply_irq_o      (env_if.reply_irq),
       .spi_start_o      (env_if.spi_start),
@@ -256,6 +283,7 @@ module tb_cmd;
     virtual cmd_env_if #(NDP) vif;
     virtual cedar_spi_if spi_vif;
     virtual cedar_mem_if mem_vif;
+    virtual cedar_reg_if reg_vif;
     longint unsigned cycle;
     bit in_reset;
     // knobs
@@ -303,10 +331,11 @@ module tb_cmd;
     longint unsigned irq_rise_cycle;
 
     function new(virtual cmd_env_if #(NDP) env_vif, virtual cedar_spi_if spi_pins,
-                 virtual cedar_mem_if mem_port);
+                 virtual cedar_mem_if mem_port, virtual cedar_reg_if reg_port);
       vif = env_vif;
       spi_vif = spi_pins;
       mem_vif = mem_port;
+      reg_vif = reg_port;
       cycle = 0;
       drain_min = 4;
       drain_max = 40;
@@ -399,6 +428,8 @@ module tb_cmd;
             fail("controller outputs not at their reset values during reset");
           if (spi_vif.cs_n !== 1'b1 || spi_vif.sclk !== 1'b0 || spi_vif.sdio_oe !== 1'b0)
             fail("SPI pins not idle during reset");
+          if (reg_vif.sel !== 1'b0 || reg_vif.enable !== 1'b0)
+            fail("register port not idle during reset");
         end
         clear_state();
         drive_idle();
@@ -616,6 +647,7 @@ module tb_cmd;
     int unsigned     caps;
     int unsigned     irqs;
     int unsigned     rvalids;
+    int unsigned     xfers;
     longint unsigned pin_active;
     longint unsigned cycle;
   } marks_t;
@@ -631,15 +663,20 @@ module tb_cmd;
   class cmd_tester;
     cmd_env                   env;
     cedar_sram_model          sram;
+    cedar_reg_slave_model     slave;
     cedar_spi_bus             bus;
     virtual cmd_env_if #(NDP) vif;
     bit                       ringing;
     int unsigned              commands_checked;
-    int unsigned              status_seen[bit   [7:0]];
-    int unsigned              opcode_seen[bit   [7:0]];
+    int unsigned              status_seen[bit                                     [7:0]];
+    int unsigned              opcode_seen[bit                                     [7:0]];
     int unsigned              overruns_made;
     int unsigned              resets_made;
     int unsigned              held_commands;
+    int unsigned              last_status;  // status of the last command checked
+    int unsigned              reg_transfers;
+    int unsigned              reg_timeouts;
+    int unsigned              reg_slverrs;
     bit                       verbose;
     // Doorbell timing: the bench cycle of the clock edge that first sees the doorbell high,
     // a cycle to wait for before ringing (0: none), and the bench cycle whose model counts a
@@ -649,9 +686,10 @@ module tb_cmd;
     longint unsigned          last_snap_cycle;
 
     function new(virtual cmd_env_if #(NDP) env_vif, virtual cedar_mem_if mem_vif,
-                 virtual cedar_spi_if spi_vif, int unsigned seed);
+                 virtual cedar_spi_if spi_vif, virtual cedar_reg_if reg_vif, int unsigned seed);
       vif = env_vif;
-      env = new(env_vif, spi_vif, mem_vif);
+      env = new(env_vif, spi_vif, mem_vif, reg_vif);
+      slave = new("reg slave", reg_vif, BLOCK_TYPE_WAVE, seed * 7 + 3);
       sram = new(mem_vif, seed * 3 + 1);
       sram.max_outstanding = int'(CFG.max_reads);
       bus = new(
@@ -681,6 +719,7 @@ module tb_cmd;
       marks.caps = env.cap_log.size();
       marks.irqs = env.irq_log.size();
       marks.rvalids = env.rvalid_log.size();
+      marks.xfers = slave.log.size();
       marks.pin_active = env.pin_active_cycles;
       marks.cycle = env.cycle;
       return marks;
@@ -709,8 +748,37 @@ module tb_cmd;
       return upper | {8'h00, bus.parts[part_index].presel, rw, addr, data};
     endfunction
 
+    // Argument word 1 of a register access, garbage in the bits the controller ignores:
+    // any register (good = 0) or only an access the slave accepts (good = 1).
+    function word_t reg_arg(bit write, bit good);
+      bit [7:0] addr;
+      int unsigned pick = $urandom_range(0, 9);
+      if (good && write) begin
+        addr = pick < 5 ? 8'($urandom_range(cedar_reg_slave_model::RW_LOW_FIRST,
+                                            cedar_reg_slave_model::RW_LOW_LAST)) :
+            8'($urandom_range(cedar_reg_slave_model::RW_HIGH_FIRST,
+                              cedar_reg_slave_model::RW_HIGH_LAST));
+      end else begin
+        case (pick)
+          0: addr = 8'h00;
+          1, 2, 3: addr = 8'($urandom_range(1, 15));
+          4: addr = 8'($urandom_range(16, 19));
+          5, 6: addr = 8'($urandom_range(32, 39));
+          default: begin
+            addr = 8'($urandom);
+            if (good && !slave.mapped(addr)) addr = 8'h00;
+          end
+        endcase
+      end
+      return {write, 19'($urandom), 4'($urandom), addr};
+    endfunction
+
+    function word_t reg_word(bit write, bit [3:0] block, bit [7:0] addr);
+      return {write, 19'($urandom), block, addr};
+    endfunction
+
     function mailbox_t random_good();
-      int unsigned kind = $urandom_range(0, 5);
+      int unsigned kind = $urandom_range(0, 6);
       word_t args[$];
       case (kind)
         0: begin
@@ -731,6 +799,11 @@ module tb_cmd;
           args.push_back($urandom_range(0, CFG.channels - 1));
           args.push_back($urandom);
           return make(OP_CHAN_CFG, args);
+        end
+        5: begin
+          args.push_back(reg_arg(1'($urandom), 1'b1));
+          args.push_back($urandom);
+          return make(OP_REG, args);
         end
         default: begin
           repeat ($urandom_range(1, 3)) args.push_back($urandom);
@@ -946,6 +1019,14 @@ module tb_cmd;
       period_ts(1'b1, from, to, fetch_cycle, dut_ts, ts_run, edge_cycle);
       period_ts(1'b0, from, to, fetch_cycle, dut_ts, ts_stop, stop_edge);
 
+      // The register port's answer, as the slave logged the command's transfer.
+      if (to.xfers - from.xfers == 1) begin
+        cedar_reg_xfer_t xfer = slave.log[from.xfers];
+        cedar_cmd_dpi_set_reg(!xfer.completed ? REG_TIMEOUT : xfer.slverr ? REG_SLVERR : REG_OK,
+                              xfer.rdata);
+      end else begin
+        cedar_cmd_dpi_set_reg(REG_OK, 0);
+      end
       foreach (words[index]) cedar_cmd_dpi_set_mailbox(index, words[index]);
       cedar_cmd_dpi_set_flags(cmd.streaming, cmd.ring_full);
       status = cedar_cmd_dpi_decode(ts_run, ts_stop, ts_apply, cmd.spi_rdata);
@@ -1083,6 +1164,9 @@ module tb_cmd;
         fail($sformatf("%s: SPI pins active for %0d cycles", what, to.pin_active - from.pin_active
              ));
       end
+      if ((to.xfers - from.xfers) != (effect == FX_REG ? 1 : 0))
+        fail($sformatf("%s: %0d register transfers", what, to.xfers - from.xfers));
+      if (effect == FX_REG) check_xfer(what, slave.log[from.xfers], header.cycle);
       if ((to.streams - from.streams) != (effect == FX_STREAM ? 1 : 0))
         fail($sformatf("%s: %0d stream starts", what, to.streams - from.streams));
       if (effect == FX_STREAM && env.stream_log[from.streams].blocks != cedar_cmd_dpi_field(
@@ -1137,9 +1221,62 @@ module tb_cmd;
             env.irq_log[from.irqs]
         );
       cedar_cmd_dpi_commit();
+      last_status = status;
       commands_checked++;
       status_seen[8'(status)]++;
       opcode_seen[words[0][7:0]]++;
+    endfunction
+
+    // The register transfer of a 0x09 command: the request fields from its arguments, held
+    // (the slave checks that); answered in the access cycle the slave chose if that is one of
+    // the first REG_TIMEOUT_CYCLES, otherwise abandoned after exactly that many; the reply
+    // after the transfer ended.
+    function void check_xfer(string what, cedar_reg_xfer_t xfer, longint unsigned header_cycle);
+      if (xfer.write != cedar_cmd_dpi_field(
+              FIELD_REG_WRITE
+          ) || xfer.addr != 12'(cedar_cmd_dpi_field(
+              FIELD_REG_ADDR
+          )) || (xfer.write && xfer.wdata != cedar_cmd_dpi_field(
+              FIELD_REG_WDATA
+          )))
+        fail($sformatf(
+             "%s: register transfer %s %03h data %08h, expected %s %03h data %08h",
+             what,
+             xfer.write ? "write" : "read",
+             xfer.addr,
+             xfer.wdata,
+             cedar_cmd_dpi_field(
+                 FIELD_REG_WRITE
+             ) ? "write" : "read",
+             cedar_cmd_dpi_field(
+                 FIELD_REG_ADDR
+             ),
+             cedar_cmd_dpi_field(
+                 FIELD_REG_WDATA
+             )
+             ));
+      if (xfer.ready_at != 0 && xfer.ready_at <= REG_TIMEOUT_CYCLES) begin
+        if (!xfer.completed || xfer.access_cycles != xfer.ready_at)
+          fail($sformatf(
+               "%s: slave answered in access cycle %0d, transfer %s after %0d access cycles",
+               what,
+               xfer.ready_at,
+               xfer.completed ? "ended" : "abandoned",
+               xfer.access_cycles
+               ));
+      end else if (xfer.completed || xfer.access_cycles != REG_TIMEOUT_CYCLES) begin
+        fail($sformatf(
+             "%s: no answer in time, transfer %s after %0d access cycles (timeout %0d)",
+             what,
+             xfer.completed ? "completed" : "abandoned",
+             xfer.access_cycles,
+             REG_TIMEOUT_CYCLES
+             ));
+      end
+      if (header_cycle <= xfer.end_cycle) fail({what, ": replied before the transfer ended"});
+      reg_transfers++;
+      if (!xfer.completed) reg_timeouts++;
+      else if (xfer.slverr) reg_slverrs++;
     endfunction
 
     // One command from doorbell to checked reply.
@@ -1164,6 +1301,8 @@ module tb_cmd;
       wait_reply(from.irqs);
       to = mark();
       check(cmd, from, to);
+      // The outcome of a register access is known only once its transfer has ended.
+      status = last_status;
       env.hist_on = 1'b0;
     endtask
 
@@ -1190,6 +1329,7 @@ module tb_cmd;
     task automatic apply_reset(int unsigned hold_cycles);
       bus.enable(1'b0);
       sram.set_reset(1'b1);
+      slave.set_reset(1'b1);
       env.in_reset = 1'b1;
       #(CLK_PERIOD * 0.35);
       vif.rst_n = 1'b0;
@@ -1202,6 +1342,7 @@ module tb_cmd;
       cedar_cmd_dpi_reset();
       env.in_reset = 1'b0;
       sram.set_reset(1'b0);
+      slave.set_reset(1'b0);
       bus.enable(1'b1);
       resets_made++;
     endtask
@@ -1215,7 +1356,9 @@ module tb_cmd;
       sram.set_read_latency(1, 6);
       sram.fill_random(CFG.mailbox_base, MAILBOX_WORDS + REPLY_WORDS);
       sram.set_reset(1'b1);
+      slave.set_reset(1'b1);
       sram.start();
+      slave.start();
       bus.run();
       env.run();
       cycles(5);
@@ -1224,6 +1367,7 @@ module tb_cmd;
       cycles(2);
       env.in_reset = 1'b0;
       sram.set_reset(1'b0);
+      slave.set_reset(1'b0);
       bus.enable(1'b1);
       cycles(3);
     endtask
@@ -1285,9 +1429,9 @@ module tb_cmd;
       mailbox_t words;
       $display("test errors: unassigned opcodes, bad sync, length too long or wrong");
       for (int unsigned opcode = 0; opcode < 256; opcode++)
-        if (opcode == 0 || opcode > OP_CHAN_CFG) opcodes.push_back(8'(opcode));
+        if (opcode == 0 || opcode > OP_REG) opcodes.push_back(8'(opcode));
       opcodes.shuffle();
-      if (opcodes.size() != 248) fail("test error: not 248 unassigned opcodes");
+      if (opcodes.size() != 247) fail("test error: not 247 unassigned opcodes");
       foreach (opcodes[index]) begin
         args.delete();
         repeat ($urandom_range(0, MAX_ARGS)) args.push_back($urandom);
@@ -1322,7 +1466,7 @@ module tb_cmd;
         good(random_good());
       end
       // Length not what the opcode takes: every wrong length for every fixed-length opcode.
-      for (int unsigned opcode = OP_STREAM; opcode <= OP_CHAN_CFG; opcode++) begin
+      for (int unsigned opcode = OP_STREAM; opcode <= OP_REG; opcode++) begin
         for (int unsigned length = 0; length <= MAX_ARGS; length++) begin
           args.delete();
           if (length == cmd_args(8'(opcode))) continue;
@@ -1342,6 +1486,7 @@ module tb_cmd;
         OP_STOP: return ARGS_STOP;
         OP_STATUS: return ARGS_STATUS;
         OP_CHAN_CFG: return ARGS_CHAN_CFG;
+        OP_REG: return ARGS_REG;
         default: return 0;
       endcase
     endfunction
@@ -1512,7 +1657,7 @@ module tb_cmd;
         // Errors and refusals count as command errors.
         if (round % 3 == 0) begin
           args.delete();
-          any(make(8'($urandom_range(9, 255)), args));
+          any(make(8'($urandom_range(OP_REG + 1, 255)), args));
           args = '{CFG.channels + 2, 1, 2, 3};
           any(make(OP_COEF, args));
         end
@@ -1661,6 +1806,7 @@ module tb_cmd;
           sram.set_read_latency(1, $urandom_range(1, 10));
         end
         if ($urandom_range(0, 9) == 0) env.ring_full_level = 1'($urandom);
+        if (index % 25 == 0) random_slave();
         if ($urandom_range(0, 7) == 0) begin
           env.drain_min = 50;
           env.drain_max = 400;
@@ -1684,7 +1830,7 @@ module tb_cmd;
           words = make(OP_STATUS, args);
         end else if (kind < 76) begin
           repeat ($urandom_range(0, MAX_ARGS)) args.push_back($urandom);
-          words = make(8'($urandom_range(9, 255)), args);
+          words = make(8'($urandom_range(OP_REG + 1, 255)), args);
         end else if (kind < 80) begin
           words = random_good();
           words[0][31:24] = 8'($urandom_range(0, 255)) ^ 8'h01;
@@ -1698,8 +1844,13 @@ module tb_cmd;
           words = make($urandom_range(0, 1) ? OP_COEF : OP_CHAN_CFG, args,
                        $urandom_range(0, 1) ? 4 : 2);
         end else if (kind < 96) begin
-          args  = '{{8'h00, 8'($urandom_range(0, 127)), 16'($urandom)}};
-          words = make(OP_SPI, args);
+          if ($urandom_range(0, 1) == 0) begin
+            args  = '{{8'h00, 8'($urandom_range(0, 127)), 16'($urandom)}};
+            words = make(OP_SPI, args);
+          end else begin
+            args  = '{reg_arg(1'($urandom), 1'b0), $urandom};
+            words = make(OP_REG, args);
+          end
         end else begin
           words = random_good();
           while (vif.reply_irq || ringing) @(negedge vif.clk_i);
@@ -1717,9 +1868,132 @@ module tb_cmd;
       env.events_on = 1'b0;
       env.drain_min = 4;
       env.drain_max = 40;
+      slave_default();
       args.delete();
       cycles(4);
       good(make(OP_STATUS, args));
+    endtask
+
+    // The slave's timing for a stretch of random commands: short waits mostly, sometimes
+    // waits around the timeout, no answer at all, or a late answer.
+    function void random_slave();
+      int unsigned pick = $urandom_range(0, 9);
+      slave_default();
+      case (pick)
+        0: slave.never_answer = 1'b1;
+        1: begin
+          slave.wait_min = REG_TIMEOUT_CYCLES - 3;
+          slave.wait_max = REG_TIMEOUT_CYCLES + 2;
+          slave.late_ready_delay = $urandom_range(1, 4);
+        end
+        2, 3: slave.wait_max = 12;
+        default: slave.wait_max = $urandom_range(0, 3);
+      endcase
+    endfunction
+
+    function void slave_default();
+      slave.wait_min = 0;
+      slave.wait_max = 3;
+      slave.never_answer = 1'b0;
+      slave.late_ready_delay = 0;
+    endfunction
+
+    // Register access: reads and writes with the slave answering in any access cycle up to
+    // the timeout, slave errors (read-only and unmapped registers), no answer (timeout) with
+    // the next commands working, a late ready after the timeout ignored, and reset during a
+    // transfer.
+    task automatic test_reg();
+      word_t args[$];
+      int unsigned late_before;
+      $display("test reg: register access");
+      slave_default();
+      args = '{reg_word(1'b0, 4'($urandom), 8'h00), $urandom};
+      good(make(OP_REG, args));
+      // Write then read back, waiting 0 .. 11 access cycles.
+      for (int unsigned round = 0; round < 24; round++) begin
+        word_t data = $urandom;
+        word_t arg = reg_arg(1'b1, 1'b1);
+        slave.wait_min = round % 12;
+        slave.wait_max = round % 12;
+        args = '{arg, data};
+        good(make(OP_REG, args));
+        if (slave.value(arg[7:0]) != data) fail("test error: write did not reach the register");
+        args = '{reg_word(1'b0, 4'($urandom), arg[7:0]), $urandom};
+        good(make(OP_REG, args));
+        if ($urandom_range(0, 3) == 0) good(random_good());
+      end
+      slave_default();
+      // Slave errors: writes to read-only registers, any access to unmapped ones; nothing
+      // changes.
+      for (int unsigned round = 0; round < 16; round++) begin
+        bit [7:0] addr;
+        bit write = round % 4 != 3;
+        word_t keep;
+        if (round % 2 == 0 && write) addr = round % 8 == 0 ? 8'h00 : 8'($urandom_range(16, 19));
+        else begin
+          do addr = 8'($urandom); while (slave.mapped(addr));
+        end
+        keep = slave.value(addr);
+        args = '{reg_word(write, 4'($urandom), addr), $urandom};
+        expect_status(make(OP_REG, args), ST_REG_SLVERR);
+        if (slave.value(addr) != keep) fail("a refused write changed the register");
+        good(random_good());
+      end
+      // The timeout's edge: ready in the last access cycle counts, one later does not.
+      for (int unsigned round = 0; round < 4; round++) begin
+        slave.wait_min = REG_TIMEOUT_CYCLES - 1 + round % 2;
+        slave.wait_max = slave.wait_min;
+        args = '{reg_arg(1'($urandom), 1'b1), $urandom};
+        expect_status(make(OP_REG, args), round % 2 == 0 ? ST_OK : ST_REG_TIMEOUT);
+        slave_default();
+        good(random_good());
+      end
+      // No answer: timeout, then the controller and the port work as before.
+      slave.never_answer = 1'b1;
+      for (int unsigned round = 0; round < 4; round++) begin
+        args = '{reg_arg(1'($urandom), 1'b0), $urandom};
+        expect_status(make(OP_REG, args), ST_REG_TIMEOUT);
+      end
+      slave_default();
+      args = '{reg_word(1'b0, 4'h0, 8'h00), $urandom};
+      good(make(OP_REG, args));
+      good(random_good());
+      // A ready after the timeout: ignored; the next transfer is answered normally.
+      late_before = slave.late_readies;
+      for (int unsigned round = 0; round < 6; round++) begin
+        slave.wait_min = REG_TIMEOUT_CYCLES + 4;
+        slave.wait_max = REG_TIMEOUT_CYCLES + 40;
+        slave.late_ready_delay = 1 + round % 3;
+        args = '{reg_arg(1'($urandom), 1'b1), $urandom};
+        expect_status(make(OP_REG, args), ST_REG_TIMEOUT);
+        slave_default();
+        args = '{reg_arg(1'($urandom), 1'b1), $urandom};
+        good(make(OP_REG, args));
+      end
+      if (slave.late_readies - late_before != 6) fail("test error: late readies not given");
+      // Reset while a transfer waits for ready.
+      for (int unsigned round = 0; round < 4; round++) begin
+        mailbox_t words;
+        int unsigned xfers = slave.log.size();
+        slave.never_answer = 1'b1;
+        args = '{reg_arg(1'($urandom), 1'b0), $urandom};
+        words = make(OP_REG, args);
+        while (vif.reply_irq || ringing) @(negedge vif.clk_i);
+        void'(prepare(words));
+        fork
+          ring();
+        join_none
+        while (!slave.busy()) @(negedge vif.clk_i);
+        cycles($urandom_range(1, REG_TIMEOUT_CYCLES - 8));
+        apply_reset($urandom_range(1, 6));
+        if (slave.log.size() != xfers) fail("test error: transfer ended before the reset");
+        slave_default();
+        args = '{reg_arg(1'($urandom), 1'b1), $urandom};
+        good(make(OP_REG, args));
+        good(random_good());
+      end
+      $display("test reg: %0d transfers (%0d slave errors, %0d timeouts, %0d late readies ignored)",
+               reg_transfers, reg_slverrs, reg_timeouts, slave.late_readies);
     endtask
 
     function void summary();
@@ -1730,21 +2004,24 @@ module tb_cmd;
       $display("tb_cmd: status codes seen:%s", line);
       line = "";
       foreach (opcode_seen[code])
-      if (code <= OP_CHAN_CFG) line = {line, $sformatf(" %02h:%0d", code, opcode_seen[code])};
+      if (code <= OP_REG) line = {line, $sformatf(" %02h:%0d", code, opcode_seen[code])};
       $display("tb_cmd: assigned opcodes seen:%s; %0d opcode values in all", line,
                opcode_seen.size());
       $display(
           "tb_cmd: SPI frames %0d, bank writes %0d, memory reads %0d writes %0d, grant withheld %0d cycles, reads outstanding at most %0d",
           bus.frames.size(), env.bank_log.size(), sram.read_count, sram.write_count,
           sram.withheld_cycles, sram.max_outstanding_seen);
+      $display(
+          "tb_cmd: register transfers %0d (slave errors %0d, timeouts %0d), late readies ignored %0d",
+          reg_transfers, reg_slverrs, reg_timeouts, slave.late_readies);
       if (bus.error_count() != 0) fail("SPI bus errors");
     endfunction
 
     // Cover points of the full run: every opcode and every status code.
     function void check_coverage();
-      for (int unsigned opcode = OP_ECHO; opcode <= OP_CHAN_CFG; opcode++)
+      for (int unsigned opcode = OP_ECHO; opcode <= OP_REG; opcode++)
       if (!opcode_seen.exists(8'(opcode))) fail($sformatf("opcode %02h never checked", opcode));
-      for (int unsigned code = ST_OK; code <= ST_REFUSED_BUSY; code++)
+      for (int unsigned code = ST_OK; code <= ST_REG_TIMEOUT; code++)
       if (!status_seen.exists(8'(code))) fail($sformatf("status %02h never checked", code));
     endfunction
   endclass
@@ -1760,7 +2037,7 @@ module tb_cmd;
     void'($value$plusargs("commands=%d", count));
     void'($urandom(seed));
     $display("tb_cmd: seed %0d, test %s", seed, test);
-    tester = new(env_if, mem_if, spi_if, seed);
+    tester = new(env_if, mem_if, spi_if, reg_if, seed);
     tester.verbose = $test$plusargs("verbose");
     tester.start();
     case (test)
@@ -1773,6 +2050,7 @@ module tb_cmd;
       "reset": tester.test_reset();
       "random": tester.test_random(count);
       "wrap": tester.test_wrap();
+      "reg": tester.test_reg();
       "all": begin
         tester.test_basic();
         tester.test_errors();
@@ -1781,6 +2059,7 @@ module tb_cmd;
         tester.test_doorbell();
         tester.test_counters();
         tester.test_reset();
+        tester.test_reg();
         tester.test_random(count);
         tester.check_coverage();
       end

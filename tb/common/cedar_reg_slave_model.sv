@@ -105,6 +105,11 @@ class cedar_reg_slave_model;
     return !mapped(addr) || (write && !writable(addr));
   endfunction
 
+  // The port as the master leaves it outside a transfer: sel and enable low.
+  function bit port_idle();
+    return vif.sel === 1'b0 && vif.enable === 1'b0;
+  endfunction
+
   // A transfer is open: its setup cycle was seen and it has not ended.
   function bit busy();
     return open;

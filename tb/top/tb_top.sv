@@ -1,7 +1,8 @@
 // tb_top: top-level bench of cedar-daq. Four instances of the chip are built: the default
 // configuration and three unusual ones; +cfg=alt|one|five selects one of those, and the other
 // instances get no clock. The environment's classes drive the selected chip's pins; the test
-// is chosen with +test=<name> and the stimulus with +seed=N.
+// is chosen with +test=<name> and the stimulus with +seed=N. Each chip's register master
+// port goes through a cedar_reg_decoder to REG_BLOCKS register-file slave models.
 module tb_top;
   timeunit 1ns; timeprecision 1ps;
 
@@ -72,6 +73,7 @@ module tb_top;
       max_reads: 3'd4
   };
   localparam realtime CLK_PERIOD = 2.5ns;
+  localparam int unsigned REG_BLOCKS = 3;
 
   typedef enum int {
     SEL_DEFAULT,
@@ -112,6 +114,15 @@ module tb_top;
   top_pins_if pins_five (.clk(clk_five));
   cedar_mem_if mem_five (.clk_i(clk_five));
   cedar_spi_if spi_five (.clk_i(clk_five));
+  cedar_reg_if regs[REG_BLOCKS] (.clk_i(clk_default));
+  cedar_reg_if reg_alt[REG_BLOCKS] (.clk_i(clk_alt));
+  cedar_reg_if reg_one[REG_BLOCKS] (.clk_i(clk_one));
+  cedar_reg_if reg_five[REG_BLOCKS] (.clk_i(clk_five));
+
+  cedar_pkg::reg_req_t reg_req;
+  cedar_pkg::reg_rsp_t reg_rsp;
+  cedar_pkg::reg_req_t blk_req [REG_BLOCKS];
+  cedar_pkg::reg_rsp_t blk_rsp [REG_BLOCKS];
 
   cedar_daq #(
       .CFG(CFG)
@@ -134,8 +145,46 @@ module tb_top;
       .spi_cs_no      (spi.cs_n),
       .spi_sdio_o     (spi.sdio_m),
       .spi_sdio_oe_o  (spi.sdio_oe),
-      .spi_sdio_i     (spi.sdio_s)
+      .spi_sdio_i     (spi.sdio_s),
+      .reg_sel_o      (reg_req.sel),
+      .reg_enable_o   (reg_req.enable),
+      .reg_write_o    (reg_req.write),
+      .reg_addr_o     (reg_req.addr),
+      .reg_wdata_o    (reg_req.wdata),
+      .reg_ready_i    (reg_rsp.ready),
+      .reg_rdata_i    (reg_rsp.rdata),
+      .reg_slverr_i   (reg_rsp.slverr)
   );
+
+  cedar_reg_decoder #(
+      .BLOCKS   (REG_BLOCKS),
+      .reg_req_t(cedar_pkg::reg_req_t),
+      .reg_rsp_t(cedar_pkg::reg_rsp_t)
+  ) u_reg_decoder (
+      .clk_i    (clk_default),
+      .rst_ni   (pins.rst_n),
+      .reg_req_i(reg_req),
+      .reg_rsp_o(reg_rsp),
+      .blk_req_o(blk_req),
+      .blk_rsp_i(blk_rsp)
+  );
+
+  for (genvar block = 0; block < REG_BLOCKS; block++) begin : gen_reg
+    assign regs[block].sel = blk_req[block].sel;
+    assign regs[block].enable = blk_req[block].enable;
+    assign regs[block].write = blk_req[block].write;
+    assign regs[block].addr = blk_req[block].addr;
+    assign regs[block].wdata = blk_req[block].wdata;
+    assign blk_rsp[block].ready = regs[block].ready;
+    assign blk_rsp[block].rdata = regs[block].rdata;
+    assign blk_rsp[block].slverr = regs[block].slverr;
+  end
+
+
+  cedar_pkg::reg_req_t reg_req_alt;
+  cedar_pkg::reg_rsp_t reg_rsp_alt;
+  cedar_pkg::reg_req_t blk_req_alt [REG_BLOCKS];
+  cedar_pkg::reg_rsp_t blk_rsp_alt [REG_BLOCKS];
 
   cedar_daq #(
       .CFG(CFG_ALT)
@@ -158,8 +207,46 @@ module tb_top;
       .spi_cs_no      (spi_alt.cs_n),
       .spi_sdio_o     (spi_alt.sdio_m),
       .spi_sdio_oe_o  (spi_alt.sdio_oe),
-      .spi_sdio_i     (spi_alt.sdio_s)
+      .spi_sdio_i     (spi_alt.sdio_s),
+      .reg_sel_o      (reg_req_alt.sel),
+      .reg_enable_o   (reg_req_alt.enable),
+      .reg_write_o    (reg_req_alt.write),
+      .reg_addr_o     (reg_req_alt.addr),
+      .reg_wdata_o    (reg_req_alt.wdata),
+      .reg_ready_i    (reg_rsp_alt.ready),
+      .reg_rdata_i    (reg_rsp_alt.rdata),
+      .reg_slverr_i   (reg_rsp_alt.slverr)
   );
+
+  cedar_reg_decoder #(
+      .BLOCKS   (REG_BLOCKS),
+      .reg_req_t(cedar_pkg::reg_req_t),
+      .reg_rsp_t(cedar_pkg::reg_rsp_t)
+  ) u_reg_decoder_alt (
+      .clk_i    (clk_alt),
+      .rst_ni   (pins_alt.rst_n),
+      .reg_req_i(reg_req_alt),
+      .reg_rsp_o(reg_rsp_alt),
+      .blk_req_o(blk_req_alt),
+      .blk_rsp_i(blk_rsp_alt)
+  );
+
+  for (genvar block = 0; block < REG_BLOCKS; block++) begin : gen_reg_alt
+    assign reg_alt[block].sel = blk_req_alt[block].sel;
+    assign reg_alt[block].enable = blk_req_alt[block].enable;
+    assign reg_alt[block].write = blk_req_alt[block].write;
+    assign reg_alt[block].addr = blk_req_alt[block].addr;
+    assign reg_alt[block].wdata = blk_req_alt[block].wdata;
+    assign blk_rsp_alt[block].ready = reg_alt[block].ready;
+    assign blk_rsp_alt[block].rdata = reg_alt[block].rdata;
+    assign blk_rsp_alt[block].slverr = reg_alt[block].slverr;
+  end
+
+
+  cedar_pkg::reg_req_t reg_req_one;
+  cedar_pkg::reg_rsp_t reg_rsp_one;
+  cedar_pkg::reg_req_t blk_req_one [REG_BLOCKS];
+  cedar_pkg::reg_rsp_t blk_rsp_one [REG_BLOCKS];
 
   cedar_daq #(
       .CFG(CFG_ONE)
@@ -182,8 +269,46 @@ module tb_top;
       .spi_cs_no      (spi_one.cs_n),
       .spi_sdio_o     (spi_one.sdio_m),
       .spi_sdio_oe_o  (spi_one.sdio_oe),
-      .spi_sdio_i     (spi_one.sdio_s)
+      .spi_sdio_i     (spi_one.sdio_s),
+      .reg_sel_o      (reg_req_one.sel),
+      .reg_enable_o   (reg_req_one.enable),
+      .reg_write_o    (reg_req_one.write),
+      .reg_addr_o     (reg_req_one.addr),
+      .reg_wdata_o    (reg_req_one.wdata),
+      .reg_ready_i    (reg_rsp_one.ready),
+      .reg_rdata_i    (reg_rsp_one.rdata),
+      .reg_slverr_i   (reg_rsp_one.slverr)
   );
+
+  cedar_reg_decoder #(
+      .BLOCKS   (REG_BLOCKS),
+      .reg_req_t(cedar_pkg::reg_req_t),
+      .reg_rsp_t(cedar_pkg::reg_rsp_t)
+  ) u_reg_decoder_one (
+      .clk_i    (clk_one),
+      .rst_ni   (pins_one.rst_n),
+      .reg_req_i(reg_req_one),
+      .reg_rsp_o(reg_rsp_one),
+      .blk_req_o(blk_req_one),
+      .blk_rsp_i(blk_rsp_one)
+  );
+
+  for (genvar block = 0; block < REG_BLOCKS; block++) begin : gen_reg_one
+    assign reg_one[block].sel = blk_req_one[block].sel;
+    assign reg_one[block].enable = blk_req_one[block].enable;
+    assign reg_one[block].write = blk_req_one[block].write;
+    assign reg_one[block].addr = blk_req_one[block].addr;
+    assign reg_one[block].wdata = blk_req_one[block].wdata;
+    assign blk_rsp_one[block].ready = reg_one[block].ready;
+    assign blk_rsp_one[block].rdata = reg_one[block].rdata;
+    assign blk_rsp_one[block].slverr = reg_one[block].slverr;
+  end
+
+
+  cedar_pkg::reg_req_t reg_req_five;
+  cedar_pkg::reg_rsp_t reg_rsp_five;
+  cedar_pkg::reg_req_t blk_req_five [REG_BLOCKS];
+  cedar_pkg::reg_rsp_t blk_rsp_five [REG_BLOCKS];
 
   cedar_daq #(
       .CFG(CFG_FIVE)
@@ -206,8 +331,41 @@ module tb_top;
       .spi_cs_no      (spi_five.cs_n),
       .spi_sdio_o     (spi_five.sdio_m),
       .spi_sdio_oe_o  (spi_five.sdio_oe),
-      .spi_sdio_i     (spi_five.sdio_s)
+      .spi_sdio_i     (spi_five.sdio_s),
+      .reg_sel_o      (reg_req_five.sel),
+      .reg_enable_o   (reg_req_five.enable),
+      .reg_write_o    (reg_req_five.write),
+      .reg_addr_o     (reg_req_five.addr),
+      .reg_wdata_o    (reg_req_five.wdata),
+      .reg_ready_i    (reg_rsp_five.ready),
+      .reg_rdata_i    (reg_rsp_five.rdata),
+      .reg_slverr_i   (reg_rsp_five.slverr)
   );
+
+  cedar_reg_decoder #(
+      .BLOCKS   (REG_BLOCKS),
+      .reg_req_t(cedar_pkg::reg_req_t),
+      .reg_rsp_t(cedar_pkg::reg_rsp_t)
+  ) u_reg_decoder_five (
+      .clk_i    (clk_five),
+      .rst_ni   (pins_five.rst_n),
+      .reg_req_i(reg_req_five),
+      .reg_rsp_o(reg_rsp_five),
+      .blk_req_o(blk_req_five),
+      .blk_rsp_i(blk_rsp_five)
+  );
+
+  for (genvar block = 0; block < REG_BLOCKS; block++) begin : gen_reg_five
+    assign reg_five[block].sel = blk_req_five[block].sel;
+    assign reg_five[block].enable = blk_req_five[block].enable;
+    assign reg_five[block].write = blk_req_five[block].write;
+    assign reg_five[block].addr = blk_req_five[block].addr;
+    assign reg_five[block].wdata = blk_req_five[block].wdata;
+    assign blk_rsp_five[block].ready = reg_five[block].ready;
+    assign blk_rsp_five[block].rdata = reg_five[block].rdata;
+    assign blk_rsp_five[block].slverr = reg_five[block].slverr;
+  end
+
 
   // +rtl_asserts_off leaves only the bench's procedural checks (scoreboard, models, SRAM and
   // SPI part checks): it shows what the bench finds without the design's own assertions.
@@ -250,10 +408,11 @@ module tb_top;
     if (selected != SEL_ONE) idle_chip(pins_one, mem_one, spi_one);
     if (selected != SEL_FIVE) idle_chip(pins_five, mem_five, spi_five);
     case (selected)
-      SEL_ALT:  tests = new(CFG_ALT, pins_alt, mem_alt, spi_alt);
-      SEL_ONE:  tests = new(CFG_ONE, pins_one, mem_one, spi_one);
-      SEL_FIVE: tests = new(CFG_FIVE, pins_five, mem_five, spi_five);
-      default:  tests = new(CFG, pins, mem, spi);
+      SEL_ALT: tests = new(CFG_ALT, pins_alt, mem_alt, spi_alt, reg_alt[0], reg_alt[1], reg_alt[2]);
+      SEL_ONE: tests = new(CFG_ONE, pins_one, mem_one, spi_one, reg_one[0], reg_one[1], reg_one[2]);
+      SEL_FIVE:
+      tests = new(CFG_FIVE, pins_five, mem_five, spi_five, reg_five[0], reg_five[1], reg_five[2]);
+      default: tests = new(CFG, pins, mem, spi, regs[0], regs[1], regs[2]);
     endcase
     tests.run();
     $finish;

@@ -46,6 +46,10 @@ import "DPI-C" function void cedar_cmd_dpi_set_mailbox(
   input int unsigned index,
   input int unsigned word
 );
+import "DPI-C" function void cedar_cmd_dpi_set_reg(
+  input int unsigned outcome,
+  input int unsigned rdata
+);
 import "DPI-C" function int unsigned cedar_cmd_dpi_decode(
   input longint unsigned ts_run,
   input longint unsigned ts_stop,

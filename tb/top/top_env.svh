@@ -1,6 +1,7 @@
 // top_env: the top-level environment: SRAM model and block consumer on the memory port, the
-// three SPI parts on the SPI pins, the pulse source on the sample bus, the payload computer,
-// the scoreboard, reset in operation and the cycle watchdog.
+// three SPI parts on the SPI pins, the register-file slaves behind the register decoder, the
+// pulse source on the sample bus, the payload computer, the scoreboard, reset in operation
+// and the cycle watchdog.
 class top_env;
   cedar_pkg::cfg_t cfg;
   virtual top_pins_if pins;
@@ -11,6 +12,7 @@ class top_env;
   cedar_sram_model sram;
   cedar_block_consumer consumer;
   cedar_spi_bus spi;
+  cedar_reg_slave_model slaves[$];  // block b of the register decoder
   top_scoreboard sb;
   top_block_checker block_check;
   top_pulse_source source;
@@ -26,15 +28,17 @@ class top_env;
   longint unsigned block_irq_at_reset;  // block_irq_rises when the chip was last reset
 
   function new(cedar_pkg::cfg_t cfg, virtual top_pins_if pins, virtual cedar_mem_if mem,
-               virtual cedar_spi_if spi_pins, longint unsigned seed);
-    cedar_addr_t  ctrl_base;
-    cedar_addr_t  ring_base;
-    int unsigned  ring_blocks;
+               virtual cedar_spi_if spi_pins, virtual cedar_reg_if reg_0,
+               virtual cedar_reg_if reg_1, virtual cedar_reg_if reg_2, longint unsigned seed);
+    cedar_addr_t ctrl_base;
+    cedar_addr_t ring_base;
+    int unsigned ring_blocks;
     byte unsigned presel_adc;
     byte unsigned presel_clk;
     byte unsigned presel_dac;
-    int unsigned  half_period;
-    int unsigned  channels;
+    int unsigned half_period;
+    int unsigned channels;
+    cedar_reg_slave_model slave;
     this.cfg = cfg;
     this.pins = pins;
     this.mem = mem;
@@ -58,7 +62,15 @@ class top_env;
     consumer = new(sram, ctrl_base, ring_base, ring_blocks, 32'(seed * 7 + 2));
     spi = new(spi_pins, presel_adc, presel_clk, presel_dac, half_period, 32'(seed * 7 + 3));
     source = new(pins, sb, seed * 7 + 4, channels);
+    // Three companions' register ports: waveform capture, coincidence trigger, PSD.
+    slave = new("reg block 0", reg_0, cedar_pkg::BLOCK_TYPE_WAVE, 32'(seed * 11 + 1));
+    slaves.push_back(slave);
+    slave = new("reg block 1", reg_1, cedar_pkg::BLOCK_TYPE_COINC, 32'(seed * 11 + 2));
+    slaves.push_back(slave);
+    slave = new("reg block 2", reg_2, cedar_pkg::BLOCK_TYPE_PSD, 32'(seed * 11 + 3));
+    slaves.push_back(slave);
     pc = new(cfg, pins, sram, spi, sb, seed * 7 + 5);
+    pc.slaves = slaves;
     watchdog_limit = 1_000_000;
     if ($test$plusargs("mem_verbose")) sram.verbose = 1'b1;
     if ($test$plusargs("block_verbose")) consumer.verbose = 1'b1;
@@ -77,6 +89,7 @@ class top_env;
     pins.rst_n = 1'b0;
     pins.doorbell = 1'b0;
     sram.start();
+    foreach (slaves[block]) slaves[block].start();
     consumer.start();
     spi.run();
     fork
@@ -134,6 +147,9 @@ class top_env;
 
   // Outputs while reset is held: known and inactive.
   function void check_reset_outputs();
+    foreach (slaves[block])
+    if (!slaves[block].port_idle())
+      fail($sformatf("register port of block %0d open in reset", block));
     if (mem.req !== 1'b0 || pins.reply_irq !== 1'b0 || pins.block_irq !== 1'b0 ||
         pins.sample_strobe !== 1'b0 || spi_pins.cs_n !== 1'b1 || spi_pins.sclk !== 1'b0 ||
         spi_pins.sdio_oe !== 1'b0)
@@ -156,6 +172,7 @@ class top_env;
     pins.rst_n = 1'b0;
     pins.doorbell = 1'b0;
     sram.set_reset(1'b1);
+    foreach (slaves[block]) slaves[block].set_reset(1'b1);
     spi.enable(1'b0);
     pc.abort();
     sb.chip_reset();
@@ -176,6 +193,7 @@ class top_env;
     #(real'(rng.range(100, 2400)) / 1000.0);
     pins.rst_n = 1'b1;
     sram.set_reset(1'b0);
+    foreach (slaves[block]) slaves[block].set_reset(1'b0);
     repeat (2) @(posedge pins.clk);
     spi.enable(1'b1);
   endtask

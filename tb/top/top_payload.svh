@@ -2,7 +2,8 @@
 // the doorbell between clock edges, waits for reply_irq_o, reads the reply area and checks it
 // against the command-decoder model; reports run, stop and bank-switch timestamps to the
 // scoreboard after checking them against the windows the specification allows, and checks
-// every SPI frame against the frame the command asked for.
+// every SPI frame against the frame the command asked for, and every register transfer (or
+// its absence) against the register access the command asked for.
 class top_payload;
   localparam int unsigned RW = cedar_pkg::REPLY_WORDS;
   localparam int unsigned MW = cedar_pkg::MAILBOX_WORDS;
@@ -29,6 +30,7 @@ class top_payload;
   virtual top_pins_if pins;
   cedar_sram_model sram;
   cedar_spi_bus spi;
+  cedar_reg_slave_model slaves[$];  // register slave of decoder block b
   top_scoreboard sb;
   top_rng rng;
 
@@ -54,6 +56,10 @@ class top_payload;
   int unsigned apply_delay_max;
   int unsigned apply_to_irq_max;
   int unsigned spi_frames_checked;
+  int unsigned reg_transfers;  // transfers checked, and of them:
+  int unsigned reg_slverrs;
+  int unsigned reg_timeouts;
+  int unsigned reg_decoder_errors;  // block numbers the decoder answered itself
   int unsigned sclk_period;
   longint unsigned last_samples;  // samples processed in the last status reply
 
@@ -198,6 +204,8 @@ class top_payload;
     reply.producer_doorbell = producer_index();
     reply.frames_before = spi.frames.size();
     reply.spi_activity_before = spi_activity;
+    reply.xfers_before.delete();
+    foreach (slaves[block]) reply.xfers_before.push_back(slaves[block].log.size());
   endfunction
 
   task wait_reply(top_reply reply);
@@ -394,6 +402,94 @@ class top_payload;
     spi_frames_checked++;
   endfunction
 
+  // --- register access ---------------------------------------------------------------------
+  function int unsigned new_transfers(top_reply reply);
+    int unsigned count = 0;
+    foreach (slaves[block]) count += slaves[block].log.size() - reply.xfers_before[block];
+    return count;
+  endfunction
+
+  // The answer the command's transfer got, for the model: the addressed slave's, or the
+  // decoder's slave error for a block number it does not have.
+  function void set_reg_outcome(top_reply reply);
+    int unsigned block = reply.mailbox[1][11:8];
+    if (block >= slaves.size()) begin
+      cedar_cmd_dpi_set_reg(1, 0);
+    end else if (slaves[block].log.size() > reply.xfers_before[block]) begin
+      cedar_reg_xfer_t xfer = slaves[block].log[reply.xfers_before[block]];
+      cedar_cmd_dpi_set_reg(!xfer.completed ? 2 : xfer.slverr ? 1 : 0, xfer.rdata);
+    end else begin
+      cedar_cmd_dpi_set_reg(0, 0);
+    end
+  endfunction
+
+  // One transfer on the addressed block's port (none beyond the decoder's blocks), with the
+  // command's fields, answered in the cycle the slave chose if that is within the timeout,
+  // abandoned after exactly REG_TIMEOUT_CYCLES access cycles otherwise, before the reply.
+  function void check_reg_transfer(top_reply reply);
+    int unsigned block = cedar_cmd_dpi_field(8) >> cedar_pkg::REG_ADDR_W;
+    cedar_reg_xfer_t xfer;
+    longint unsigned header_cycle = sram.last_write[reply_base].cycle;
+    if (block >= slaves.size()) begin
+      if (new_transfers(reply) != 0)
+        fail($sformatf("register access to block %0d reached a slave", block));
+      reg_decoder_errors++;
+      return;
+    end
+    if (new_transfers(reply) != 1 || slaves[block].log.size() != reply.xfers_before[block] + 1)
+      fail($sformatf(
+           "register access to block %0d: %0d transfers, %0d on its port",
+           block,
+           new_transfers(
+               reply
+           ),
+           slaves[block].log.size() - reply.xfers_before[block]
+           ));
+    xfer = slaves[block].log[reply.xfers_before[block]];
+    if (xfer.write != cedar_cmd_dpi_field(
+            7
+        ) || xfer.addr != 12'(cedar_cmd_dpi_field(
+            8
+        )) || (xfer.write && xfer.wdata != cedar_cmd_dpi_field(
+            9
+        )))
+      fail($sformatf(
+           "register transfer %s %03h data %08h, the command asked for %s %03h data %08h",
+           xfer.write ? "write" : "read",
+           xfer.addr,
+           xfer.wdata,
+           cedar_cmd_dpi_field(
+               7
+           ) ? "write" : "read",
+           cedar_cmd_dpi_field(
+               8
+           ),
+           cedar_cmd_dpi_field(
+               9
+           )
+           ));
+    if (xfer.ready_at != 0 && xfer.ready_at <= cedar_pkg::REG_TIMEOUT_CYCLES) begin
+      if (!xfer.completed || xfer.access_cycles != xfer.ready_at)
+        fail($sformatf(
+             "slave answered in access cycle %0d, transfer %s after %0d access cycles",
+             xfer.ready_at,
+             xfer.completed ? "ended" : "abandoned",
+             xfer.access_cycles
+             ));
+    end else if (xfer.completed || xfer.access_cycles != cedar_pkg::REG_TIMEOUT_CYCLES) begin
+      fail($sformatf(
+           "no answer in time: transfer %s after %0d access cycles (timeout %0d)",
+           xfer.completed ? "completed" : "abandoned",
+           xfer.access_cycles,
+           cedar_pkg::REG_TIMEOUT_CYCLES
+           ));
+    end
+    if (header_cycle <= xfer.end_cycle) fail("reply written before the register transfer ended");
+    reg_transfers++;
+    if (!xfer.completed) reg_timeouts++;
+    else if (xfer.slverr) reg_slverrs++;
+  endfunction
+
   function void check_reply(top_reply reply, bit exact_drops);
     bit [7:0] opcode = reply.opcode();
     bit [31:0] expected[RW];
@@ -407,6 +503,7 @@ class top_payload;
     for (int index = 0; index < int'(MW); index++)
     cedar_cmd_dpi_set_mailbox(index, reply.mailbox[index]);
     cedar_cmd_dpi_set_flags(sb.stream_active, 0);
+    set_reg_outcome(reply);
     status = cedar_cmd_dpi_decode(ts, ts, ts, spi_rdata);
     words  = cedar_cmd_dpi_reply_words();
     for (int index = 0; index < int'(RW); index++) expected[index] = cedar_cmd_dpi_reply(index);
@@ -428,6 +525,9 @@ class top_payload;
         fail($sformatf("reply word %0d written after the reply header", index));
     end
     effect = cedar_cmd_dpi_effect();
+    if (effect != 7 && new_transfers(reply) != 0)
+      fail($sformatf(
+           "command 0x%08h (status 0x%02h) made a register transfer", reply.mailbox[0], status));
     if (effect != 3 && (spi.frames.size() != reply.frames_before ||
                         spi_activity != reply.spi_activity_before))
       fail($sformatf("command 0x%08h (status 0x%02h) moved the SPI pins", reply.mailbox[0], status
@@ -441,6 +541,7 @@ class top_payload;
                            cedar_cmd_dpi_field(2), cedar_cmd_dpi_field(3), cedar_cmd_dpi_field(4));
       end
       3: check_spi_frame(reply, cedar_cmd_dpi_field(5));
+      7: check_reg_transfer(reply);
       4: begin
         check_window("run", ts, reply);
         if (ts - reply.ts_doorbell > run_delay_max) run_delay_max = ts - reply.ts_doorbell;
@@ -513,6 +614,15 @@ class top_payload;
     args.push_back(channel);
     args.push_back(cfg_word);
     command(cedar_pkg::OP_CHAN_CFG, args, reply);
+  endtask
+
+  // Register access; bits the chip ignores in argument word 1 are garbage.
+  task reg_cmd(bit write, bit [3:0] block, bit [7:0] reg_addr, bit [31:0] data,
+               output top_reply reply);
+    bit [31:0] args[$];
+    args.push_back({write, 19'(rng.next32()), block, reg_addr});
+    args.push_back(data);
+    command(cedar_pkg::OP_REG, args, reply);
   endtask
 
   task spi_cmd(bit [7:0] presel, bit read, bit [6:0] reg_addr, bit [7:0] data,

@@ -16,6 +16,7 @@ class top_reply;
   int unsigned consumer_read_before;  // the read before that one
   int unsigned frames_before;  // SPI frames seen before the doorbell
   longint unsigned spi_activity_before;  // SPI pin activity counter before the doorbell
+  int unsigned xfers_before[$];  // transfers each register slave had seen before the doorbell
   bit aborted;  // a reset came before the reply
 
   function bit [7:0] opcode();

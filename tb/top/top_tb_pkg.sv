@@ -3,6 +3,7 @@
 package top_tb_pkg;
   import cedar_tb_pkg::*;
   import cedar_spi_pkg::*;
+  import cedar_reg_pkg::*;
 
   // Bench-side presets of status counters and the record merge's gap count: a test queues a
   // request, tb_top applies it to the selected chip between clock edges and leaves the value

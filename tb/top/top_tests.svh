@@ -25,12 +25,13 @@ class top_tests;
   longint unsigned seed;
 
   function new(cedar_pkg::cfg_t cfg, virtual top_pins_if pins, virtual cedar_mem_if mem,
-               virtual cedar_spi_if spi_pins);
+               virtual cedar_spi_if spi_pins, virtual cedar_reg_if reg_0,
+               virtual cedar_reg_if reg_1, virtual cedar_reg_if reg_2);
     this.cfg = cfg;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", name)) name = "echo";
     if (name.len() > 4 && name.substr(0, 3) == "top_") name = name.substr(4, name.len() - 1);
-    env = new(cfg, pins, mem, spi_pins, seed);
+    env = new(cfg, pins, mem, spi_pins, reg_0, reg_1, reg_2, seed);
     pc = env.pc;
     sb = env.sb;
     source = env.source;
@@ -133,6 +134,7 @@ class top_tests;
       "saturate": test_saturate();
       "record_rate": test_record_rate();
       "ring_wrap": test_ring_wrap();
+      "reg": test_reg();
       default: fail($sformatf("unknown test '%s'", name));
     endcase
     $display("TEST PASSED");
@@ -566,7 +568,7 @@ class top_tests;
     top_reply first;
     top_reply held;
     bit [31:0] words[$];
-    bit [7:0] unknown[$] = '{8'h00, 8'h09, 8'h10, 8'h7F, 8'h80, 8'hFF};
+    bit [7:0] unknown[$] = '{8'h00, 8'h0A, 8'h10, 8'h7F, 8'h80, 8'hFF};
     bit [7:0] syncs[$] = '{8'h00, 8'h5A, 8'hA4, 8'hFF};
     int counts[$] = '{0, 2};
     env.watchdog_limit = 400_000;
@@ -1406,5 +1408,120 @@ class top_tests;
         sb.blocks_checked);
     if (sb.stream_blocks < target || sb.event_blocks < 4) fail("the ring did not wrap twice");
     if (polls_slow == 0) fail("the slow consumer never left the ring full");
+  endtask
+  // --- register access through the decoder ---------------------------------------------------
+  // With records flowing: each block's identity, writes read back with the slave answering
+  // after 0 .. 12 access cycles, slave errors (read-only and unmapped registers, nothing
+  // changed), block numbers the decoder does not have, no answer (timeout) with the chip
+  // working on, a late ready ignored, and reset in operation during a transfer.
+  task test_reg();
+    localparam int unsigned RW_FIRST = cedar_reg_slave_model::RW_HIGH_FIRST;
+    localparam int unsigned RW_LAST = cedar_reg_slave_model::RW_HIGH_LAST;
+    top_reply reply;
+    int unsigned blocks = env.slaves.size();
+    int unsigned late_before;
+    int unsigned resets_before;
+    env.watchdog_limit = 800_000;
+    setup_channels(16'h0F0F, 2, 200, 6000);
+    resets_before = env.resets;
+    source.set_rate_all(3000);
+    env.wait_periods(100);
+    run_on();
+    foreach (env.slaves[block]) begin
+      env.slaves[block].wait_min = 0;
+      env.slaves[block].wait_max = 3;
+      pc.reg_cmd(1'b0, 4'(block), 8'h00, rng.next32(), reply);
+      expect_status(reply, cedar_pkg::ST_OK);
+      if (reply.words[1] != {
+              cedar_pkg::BLOCK_ID_MAGIC, env.slaves[block].block_type, cedar_pkg::BLOCK_VERSION_1_0
+          })
+        fail($sformatf("block %0d identity %08h", block, reply.words[1]));
+    end
+    for (int round = 0; round < 18; round++) begin
+      int block = round % int'(blocks);
+      bit [7:0] addr = 8'(rng.range(RW_FIRST, RW_LAST));
+      bit [31:0] data = rng.next32();
+      env.slaves[block].wait_min = rng.range(0, 12);
+      env.slaves[block].wait_max = env.slaves[block].wait_min;
+      pc.reg_cmd(1'b1, 4'(block), addr, data, reply);
+      expect_status(reply, cedar_pkg::ST_OK);
+      pc.reg_cmd(1'b0, 4'(block), addr, rng.next32(), reply);
+      expect_status(reply, cedar_pkg::ST_OK);
+      if (reply.words[1] != data)
+        fail($sformatf(
+             "block %0d register %02h read %08h, written %08h", block, addr, reply.words[1], data));
+    end
+    // Slave errors change nothing.
+    for (int round = 0; round < 6; round++) begin
+      int block = rng.range(0, int'(blocks) - 1);
+      bit [7:0] addr = round % 2 == 0 ? 8'(rng.range(16, 19)) : 8'(rng.range(64, 255));
+      bit [31:0] keep = env.slaves[block].value(addr);
+      // A write to a read-only register, or any access to an unmapped one.
+      pc.reg_cmd(round % 2 == 0 || round % 3 != 2, 4'(block), addr, rng.next32(), reply);
+      expect_status(reply, cedar_pkg::ST_REG_SLVERR);
+      if (env.slaves[block].value(addr) != keep) fail("a refused write changed a register");
+    end
+    // Block numbers beyond the decoder: its own slave error, no slave sees the transfer.
+    for (int block = int'(blocks); block < 16; block += 4) begin
+      pc.reg_cmd(block % 2 == 0, 4'(block), 8'h00, rng.next32(), reply);
+      expect_status(reply, cedar_pkg::ST_REG_SLVERR);
+    end
+    // No answer: timeout, and everything works on.
+    env.slaves[1].never_answer = 1'b1;
+    pc.reg_cmd(1'b0, 4'd1, 8'h00, rng.next32(), reply);
+    expect_status(reply, cedar_pkg::ST_REG_TIMEOUT);
+    pc.reg_cmd(1'b1, 4'd1, 8'(RW_FIRST), rng.next32(), reply);
+    expect_status(reply, cedar_pkg::ST_REG_TIMEOUT);
+    pc.reg_cmd(1'b0, 4'd0, 8'h00, rng.next32(), reply);
+    expect_status(reply, cedar_pkg::ST_OK);
+    env.slaves[1].never_answer = 1'b0;
+    pc.reg_cmd(1'b0, 4'd1, 8'h00, rng.next32(), reply);
+    expect_status(reply, cedar_pkg::ST_OK);
+    // A ready after the chip gave up is ignored.
+    late_before = env.slaves[2].late_readies;
+    for (int round = 0; round < 3; round++) begin
+      env.slaves[2].wait_min = cedar_pkg::REG_TIMEOUT_CYCLES + 2;
+      env.slaves[2].wait_max = cedar_pkg::REG_TIMEOUT_CYCLES + 30;
+      env.slaves[2].late_ready_delay = round + 1;
+      pc.reg_cmd(1'b1, 4'd2, 8'(RW_FIRST + round), rng.next32(), reply);
+      expect_status(reply, cedar_pkg::ST_REG_TIMEOUT);
+      env.slaves[2].wait_min = 0;
+      env.slaves[2].wait_max = 2;
+      env.slaves[2].late_ready_delay = 0;
+      pc.reg_cmd(1'b0, 4'd2, 8'(RW_FIRST + round), rng.next32(), reply);
+      expect_status(reply, cedar_pkg::ST_OK);
+    end
+    if (env.slaves[2].late_readies - late_before != 3) fail("test error: no late ready given");
+    // Reset in operation while a transfer waits for ready.
+    begin
+      bit done = 1'b0;
+      env.slaves[0].never_answer = 1'b1;
+      fork
+        begin
+          top_reply lost;
+          pc.reg_cmd(1'b0, 4'd0, 8'h01, rng.next32(), lost);
+          if (!lost.aborted) fail("the register command was not interrupted by the reset");
+          done = 1'b1;
+        end
+      join_none
+      while (!env.slaves[0].busy()) env.wait_cycles(1);
+      env.wait_cycles(rng.range(1, 40));
+      env.reset_chip(rng.range(3, 20));
+      while (!done) env.wait_cycles(1);
+      env.slaves[0].never_answer = 1'b0;
+      pc.status_cmd(reply);
+      if (reply.words[6] != 0) fail("command-error counter not reset");
+      pc.reg_cmd(1'b0, 4'd0, 8'h00, rng.next32(), reply);
+      expect_status(reply, cedar_pkg::ST_OK);
+      run_on();
+      env.wait_periods(300);
+    end
+    stop_off();
+    env.finish(name);
+    $display(
+        "reg: %0d register transfers checked (slave errors %0d, timeouts %0d), %0d accesses beyond the decoder's %0d blocks answered by it, %0d late readies ignored, %0d reset in a transfer; records %0d bit-exact meanwhile",
+        pc.reg_transfers, pc.reg_slverrs, pc.reg_timeouts, pc.reg_decoder_errors, blocks,
+        env.slaves[2].late_readies - late_before, env.resets - resets_before,
+        sb.total_matched + sb.records_matched);
   endtask
 endclass

@@ -101,10 +101,37 @@ module cedar_daq_checks #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) spi_cs_no |-> !spi_sdio_oe_o)
   else $error("spi_sdio_oe_o high outside a frame");
 
+  bit gap_window = 1'b0;
+  bit gap_window_ends = 1'b0;
+  int unsigned gap_window_cycles = 0;
+
+  // The edge that counts the first drop after a gap preset saturates the count; assertions
+  // come back on before the next edge.
+  always @(posedge clk_i) begin
+    if (gap_window) begin
+      gap_window_cycles++;
+      if (u_merge.drop_inc_o != '0) begin
+        gap_window = 1'b0;
+        gap_window_ends = 1'b1;
+        top_tb_pkg::assert_off_cycles = gap_window_cycles;
+      end
+    end
+  end
+
+  always @(negedge clk_i) begin
+    if (gap_window_ends) begin
+      gap_window_ends = 1'b0;
+      $asserton;
+    end
+  end
+
   // Deposits a value between clock edges; the register's next update starts from it. The
   // 48-bit sample counter is two segments with a registered carry: the carry is cleared so
-  // that the preset is the whole value. None of the design's assertions watches these
-  // registers, so no assertion is turned off around a preset.
+  // that the preset is the whole value. No assertion watches the status counters, so none is
+  // turned off around their presets. The record merge checks that its drops equal the gap
+  // counts pushed plus the pending one until a count saturates; a gap preset breaks that sum,
+  // so assertions are off from the preset until the first drop after it has saturated the
+  // count (the merge's check then stands down, as after any saturation): gap_window_cycles.
   task automatic preset(input top_tb_pkg::preset_t request, output longint unsigned previous);
     case (request.target)
       top_tb_pkg::PRESET_SAMPLES: begin
@@ -139,7 +166,12 @@ module cedar_daq_checks #(
       default: begin
         // Only while drops are pending, so that the next accepted record carries the gap.
         previous = 64'(u_merge.pending_gap_q);
-        if (previous != 0) u_merge.pending_gap_q = request.value[cedar_pkg::GAP_COUNT_W-1:0];
+        if (previous != 0) begin
+          $assertoff;
+          u_merge.pending_gap_q = request.value[cedar_pkg::GAP_COUNT_W-1:0];
+          gap_window = 1'b1;
+          gap_window_cycles = 0;
+        end
       end
     endcase
   endtask

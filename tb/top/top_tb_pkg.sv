@@ -26,6 +26,8 @@ package top_tb_pkg;
 
   preset_t preset_queue[$];
   longint unsigned preset_before;
+  // Rising edges with the design's assertions off after the last gap preset.
+  int unsigned assert_off_cycles;
 
   `include "top_dpi.svh"
   `include "top_rng.svh"

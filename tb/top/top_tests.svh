@@ -365,13 +365,15 @@ class top_tests;
         rounds, sb.records_matched, sb.max_records_per_period, cfg.channels, sb.records_dropped);
     if (sb.max_records_per_period < cfg.channels)
       fail($sformatf("no period had %0d simultaneous records", cfg.channels));
-    if (shallow_merge()) begin
+    if (cfg.merge_fifo_depth < cedar_pkg::SLOTS_PER_DP) begin
       // Four records of one datapath in one period overflow a merge FIFO of two.
       if (sb.records_dropped == 0) fail("no merge-FIFO drop with simultaneous pulses");
     end else if (sb.records_matched < required) begin
       fail("fewer records than four per round (or than the channels of a round with fewer)");
     end
-    if (!shallow_merge() && sb.records_matched != sb.records_emitted) fail("records missing");
+    // A FIFO of four holds its datapath's records of one period (the rounds are far apart).
+    if (cfg.merge_fifo_depth >= cedar_pkg::SLOTS_PER_DP && sb.records_matched != sb.records_emitted)
+      fail("records missing");
   endtask
 
   // --- coefficient change in the middle of a pulse -----------------------------------------
@@ -1196,7 +1198,7 @@ class top_tests;
     localparam int unsigned CNT_PROTO = 6;
     top_reply reply;
     longint unsigned previous;
-    longint unsigned gap_preset = MAX16 - 3;
+    longint unsigned gap_preset = MAX16;
     longint unsigned samples;
     int unsigned gap_tries = 0;
     bit [31:0] args[$];
@@ -1283,9 +1285,9 @@ class top_tests;
     $display(
         "saturate: 32-bit counters (records, dropped, blocks, command errors, overruns, protocol errors) and the 48-bit sample counter preset below their maxima, passed them and read back at the maximum twice (target: saturate, never wrap)");
     $display(
-        "saturate: pending gap count preset to %04h with %0d drops pending; largest gap count of a record %04h (target ffff), blocks with the drop flag %0d, records matched %0d, dropped %0d",
-        gap_preset, previous, sb.max_record_gap, sb.drop_flag_blocks, sb.records_matched,
-        sb.records_dropped);
+        "saturate: pending gap count preset to %04h with %0d drops pending (assertions off for %0d clock edges after it); largest gap count of a record %04h (target ffff), blocks with the drop flag %0d, records matched %0d, dropped %0d",
+        gap_preset, previous, assert_off_cycles, sb.max_record_gap, sb.drop_flag_blocks,
+        sb.records_matched, sb.records_dropped);
     if (sb.max_record_gap != MAX16) fail("no record carried the saturated gap count");
   endtask
 

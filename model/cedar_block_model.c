@@ -1,5 +1,6 @@
-/* cedar_block_model: reference block packer of cedar-daq, written from the specification
- * (Record path, memory and blocks: block format, ring and exposure, stream blocks). */
+/* cedar_block_model: reference block packer of cedar-daq and the companion blocks, written
+ * from the specification (Record path, memory and blocks: block format, ring and exposure,
+ * stream blocks, record age; Companion blocks: blocks and the shared block writer). */
 #include "cedar_block_model.h"
 
 #include <stdio.h>
@@ -85,8 +86,19 @@ cbm_model_t *cbm_new(uint32_t ring_blocks, uint32_t ring_base, uint32_t ctrl_bas
   model->ring_blocks = ring_blocks;
   model->ring_base = ring_base;
   model->ctrl_base = ctrl_base;
+  model->block_type = CBM_TYPE_EVENT;
+  model->max_record_words = CBM_DAQ_RECORD_WORDS;
   cbm_reset(model);
   return model;
+}
+
+int cbm_set_source(cbm_model_t *model, uint32_t block_type, uint32_t max_record_words) {
+  if (block_type > 0xFFu || max_record_words == 0 || max_record_words > CBM_PAYLOAD_WORDS) {
+    return -1;
+  }
+  model->block_type = block_type;
+  model->max_record_words = max_record_words;
+  return 0;
 }
 
 static void clear_queue(cbm_model_t *model) {
@@ -107,8 +119,12 @@ void cbm_reset(cbm_model_t *model) {
   clear_queue(model);
   model->produced = 0;
   model->open_records = 0;
+  model->open_words = 0;
   model->open_drops = 0;
   model->open_th = 0;
+  model->age_carry = 0;
+  model->age_dropped = 0;
+  model->build_length = 0;
   model->stream_active = 0;
   model->stream_left = 0;
   model->stream_unbounded = 0;
@@ -152,39 +168,91 @@ static void complete_block(cbm_model_t *model, uint32_t type, uint32_t count, ui
 
 static void complete_event_block(cbm_model_t *model, int padded) {
   uint32_t index;
-  for (index = 2u * model->open_records; index < CBM_PAYLOAD_WORDS; index++) {
+  for (index = model->open_words; index < CBM_PAYLOAD_WORDS; index++) {
     model->open_payload[index] = CBM_PAD_WORD;
   }
-  complete_block(model, CBM_TYPE_EVENT, model->open_records, padded ? CBM_FLAG_PADDED : 0u,
+  complete_block(model, model->block_type, model->open_records, padded ? CBM_FLAG_PADDED : 0u,
                  model->open_drops, model->open_th, model->open_payload);
   model->open_records = 0;
+  model->open_words = 0;
   model->open_drops = 0;
 }
 
-int cbm_record(cbm_model_t *model, uint32_t word0, uint32_t word1, uint64_t ts_full,
-               uint32_t gap_count) {
+int cbm_record_words(cbm_model_t *model, const uint32_t *words, uint32_t length,
+                     uint64_t ts_full, uint32_t drops) {
   uint32_t sum;
-  if ((uint32_t)ts_full != word1) {
+  uint32_t index;
+  int completed = 0;
+  if (length == 0 || length > model->max_record_words) {
     return -1;
+  }
+  /* A record is written whole into one block. */
+  if (model->open_records != 0 && CBM_PAYLOAD_WORDS - model->open_words < length) {
+    complete_event_block(model, 1);
+    completed++;
   }
   if (model->open_records == 0) {
     model->open_th = ts_full & 0xFFFFFFFFFFFFull;
     model->open_drops = 0;
   }
-  if (gap_count != 0) {
-    word0 |= CBM_REC_FLAG_GAP;
-  }
-  /* Drop count saturates at its 32-bit width. */
-  sum = model->open_drops + gap_count;
+  /* The header's drop count saturates at its 32-bit width. */
+  sum = model->open_drops + drops;
   model->open_drops = (sum < model->open_drops) ? 0xFFFFFFFFu : sum;
-  model->open_payload[2u * model->open_records] = word0;
-  model->open_payload[2u * model->open_records + 1u] = word1;
-  model->open_records++;
-  if (model->open_records == CBM_RECORDS_PER_BLOCK) {
-    complete_event_block(model, 0);
+  for (index = 0; index < length; index++) {
+    model->open_payload[model->open_words + index] = words[index];
   }
+  model->open_words += length;
+  model->open_records++;
+  if (model->open_words == CBM_PAYLOAD_WORDS) {
+    complete_event_block(model, 0);
+    completed++;
+  }
+  return completed;
+}
+
+int cbm_record(cbm_model_t *model, uint32_t word0, uint32_t word1, uint64_t ts_full,
+               uint32_t gap_count) {
+  uint32_t words[CBM_DAQ_RECORD_WORDS];
+  if ((uint32_t)ts_full != word1) {
+    return -1;
+  }
+  words[0] = (gap_count != 0) ? (word0 | CBM_REC_FLAG_GAP) : word0;
+  words[1] = word1;
+  return cbm_record_words(model, words, CBM_DAQ_RECORD_WORDS, ts_full, gap_count) < 0 ? -1 : 0;
+}
+
+uint64_t cbm_full_timestamp(uint64_t t_now, uint32_t ts_low) {
+  uint32_t age = (uint32_t)t_now - ts_low;
+  return (t_now - (uint64_t)age) & 0xFFFFFFFFFFFFull;
+}
+
+static uint32_t add_drops(uint32_t count, uint32_t more) {
+  uint32_t sum = count + more;
+  return (sum < count || sum > CBM_REC_DROPS_MAX) ? CBM_REC_DROPS_MAX : sum;
+}
+
+int cbm_feed_record(cbm_model_t *model, uint32_t word0, uint32_t word1, uint64_t t_now,
+                    uint32_t gap_count) {
+  uint32_t age = (uint32_t)t_now - word1;
+  uint32_t drops;
+  uint32_t words[CBM_DAQ_RECORD_WORDS];
+  if (age >= CBM_RECORD_AGE_LIMIT) {
+    model->age_carry = add_drops(add_drops(model->age_carry, gap_count), 1u);
+    model->age_dropped++;
+    return 1;
+  }
+  drops = add_drops(gap_count, model->age_carry);
+  model->age_carry = 0;
+  words[0] = (drops != 0) ? (word0 | CBM_REC_FLAG_GAP) : word0;
+  words[1] = word1;
+  (void)cbm_record_words(model, words, CBM_DAQ_RECORD_WORDS, cbm_full_timestamp(t_now, word1),
+                         drops);
   return 0;
 }
+
+uint32_t cbm_age_carry(const cbm_model_t *model) { return model->age_carry; }
+
+uint64_t cbm_age_dropped(const cbm_model_t *model) { return model->age_dropped; }
 
 int cbm_close(cbm_model_t *model) {
   if (model->open_records == 0) {
@@ -248,6 +316,8 @@ void cbm_pop(cbm_model_t *model) {
 
 uint32_t cbm_open_records(const cbm_model_t *model) { return model->open_records; }
 
+uint32_t cbm_open_words(const cbm_model_t *model) { return model->open_words; }
+
 uint32_t cbm_produced(const cbm_model_t *model) { return model->produced; }
 
 /* ------------------------------------------------------------------------------------- */
@@ -264,6 +334,149 @@ static int expect(int verbose, const char *what, uint32_t got, uint32_t want) {
     printf("cedar_block_model selftest: %s = 0x%08x ok\n", what, got);
   }
   return 0;
+}
+
+/* Records of another source: 133-word records (seven fit, the eighth closes the block padded),
+ * one-word records that fill a block exactly, a record of a whole payload, bad lengths. */
+static int selftest_word_stream(int verbose) {
+  const uint32_t long_words = 133u;
+  const uint64_t ts_base = 0x000100000000ull;
+  int failures = 0;
+  uint32_t record[CBM_PAYLOAD_WORDS] = {0};
+  uint32_t index;
+  uint32_t number;
+  uint32_t drops_sum = 0;
+  cbm_model_t *model = cbm_new(256, 0x10000, 0x30);
+  const cbm_block_t *block;
+  if (model == NULL) {
+    return 1;
+  }
+  failures += expect(verbose, "source of length 0 refused", (uint32_t)cbm_set_source(model, 3, 0),
+                     0xFFFFFFFFu);
+  failures += expect(verbose, "source longer than a payload refused",
+                     (uint32_t)cbm_set_source(model, 3, CBM_PAYLOAD_WORDS + 1u), 0xFFFFFFFFu);
+  failures += expect(verbose, "source of 133-word records", (uint32_t)cbm_set_source(model, 3, 133),
+                     0u);
+  failures += expect(verbose, "record longer than the source's refused",
+                     (uint32_t)cbm_record_words(model, record, 134, 0, 0), 0xFFFFFFFFu);
+  failures += expect(verbose, "empty record refused",
+                     (uint32_t)cbm_record_words(model, record, 0, 0, 0), 0xFFFFFFFFu);
+  for (number = 0; number < 8u; number++) {
+    int completed;
+    for (index = 0; index < long_words; index++) {
+      record[index] = 0x03000000u | (number << 12) | index;
+    }
+    completed = cbm_record_words(model, record, long_words, ts_base + 100u * number, number);
+    /* 7 x 133 = 931 words leave 85: the eighth record closes the block. */
+    failures += expect(verbose, "blocks completed by a 133-word record", (uint32_t)completed,
+                       number == 7u ? 1u : 0u);
+    if (number < 7u) {
+      drops_sum += number;
+    }
+  }
+  block = cbm_head(model);
+  failures += expect(verbose, "133-word block magic", block->words[0], 0xCEDA0803u);
+  failures += expect(verbose, "133-word block count", block->words[2], 7u);
+  failures += expect(verbose, "133-word block flags", block->words[3],
+                     CBM_FLAG_DROP | CBM_FLAG_PADDED);
+  failures += expect(verbose, "133-word block drops", block->words[4], drops_sum);
+  failures += expect(verbose, "133-word block ts low", block->words[5], 0u);
+  failures += expect(verbose, "133-word block ts high", block->words[6], 1u);
+  failures += expect(verbose, "133-word block last record word", block->words[8 + 930],
+                     0x03006084u);
+  failures += expect(verbose, "133-word block first pad word", block->words[8 + 931], CBM_PAD_WORD);
+  failures += expect(verbose, "133-word block crc (zlib)", block->words[7], 0x73005632u);
+  failures += expect(verbose, "133-word block slot", block->address, 0x10000u);
+  cbm_pop(model);
+  failures += expect(verbose, "eighth record opens the next block", cbm_open_words(model), 133u);
+  failures += expect(verbose, "close of the eighth record's block", (uint32_t)cbm_close(model), 1u);
+  block = cbm_head(model);
+  failures += expect(verbose, "next block count", block->words[2], 1u);
+  failures += expect(verbose, "next block drops", block->words[4], 7u);
+  failures += expect(verbose, "next block ts low", block->words[5], 700u);
+  failures += expect(verbose, "next block crc (zlib)", block->words[7], 0xD9A20D63u);
+  cbm_pop(model);
+
+  /* One-word records fill a payload exactly: completed unpadded at the last word. */
+  failures += expect(verbose, "source of one-word records", (uint32_t)cbm_set_source(model, 6, 1),
+                     0u);
+  for (index = 0; index < CBM_PAYLOAD_WORDS; index++) {
+    record[0] = 0x06000000u + index * 0x01010101u;
+    failures += expect(verbose == 2, "one-word record", (uint32_t)cbm_record_words(
+                           model, record, 1, 0x0000FFFFFFFFull + index, 0),
+                       index + 1u == CBM_PAYLOAD_WORDS ? 1u : 0u);
+  }
+  block = cbm_head(model);
+  failures += expect(verbose, "one-word block magic", block->words[0], 0xCEDA0806u);
+  failures += expect(verbose, "one-word block count", block->words[2], CBM_PAYLOAD_WORDS);
+  failures += expect(verbose, "one-word block flags", block->words[3], 0u);
+  failures += expect(verbose, "one-word block ts", block->words[5], 0xFFFFFFFFu);
+  failures += expect(verbose, "one-word block sequence", block->words[1], 2u);
+  failures += expect(verbose, "one-word block crc (zlib)", block->words[7], 0xCE2FA3C5u);
+  cbm_pop(model);
+
+  /* A record of a whole payload, then one that needs a new block. */
+  failures += expect(verbose, "source of whole-payload records",
+                     (uint32_t)cbm_set_source(model, 4, CBM_PAYLOAD_WORDS), 0u);
+  failures += expect(verbose, "one record, one block",
+                     (uint32_t)cbm_record_words(model, record, CBM_PAYLOAD_WORDS, 1, 2), 1u);
+  failures += expect(verbose, "a second record stays open",
+                     (uint32_t)cbm_record_words(model, record, 5, 2, 0), 0u);
+  block = cbm_head(model);
+  failures += expect(verbose, "whole-payload block count", block->words[2], 1u);
+  failures += expect(verbose, "whole-payload block flags", block->words[3], CBM_FLAG_DROP);
+  failures += expect(verbose, "records left open", cbm_open_records(model), 1u);
+  cbm_free(model);
+  return failures;
+}
+
+/* cedar_daq's record feed: records at or above the age limit are dropped and carried, with
+ * their own gap counts, by the next record that passes; T_H rebuilt from the low half. */
+static int selftest_record_age(int verbose) {
+  const uint64_t t_now = 0x000123456789ull;
+  int failures = 0;
+  cbm_model_t *model = cbm_new(8, 0x400, 0x20);
+  const cbm_block_t *block;
+  if (model == NULL) {
+    return 1;
+  }
+  failures += expect(verbose, "full timestamp across a wrap",
+                     (uint32_t)(cbm_full_timestamp(0x000200000005ull, 0xFFFFFFF0u) >> 32), 1u);
+  failures += expect(verbose, "record at the age limit dropped",
+                     (uint32_t)cbm_feed_record(model, 0x200000FFu,
+                                               (uint32_t)t_now - CBM_RECORD_AGE_LIMIT, t_now, 0),
+                     1u);
+  failures += expect(verbose, "record just under the age limit passes",
+                     (uint32_t)cbm_feed_record(model, 0x20000100u | CBM_REC_FLAG_GAP,
+                                               (uint32_t)t_now - (CBM_RECORD_AGE_LIMIT - 1u),
+                                               t_now, 3),
+                     0u);
+  failures += expect(verbose, "carry cleared by a passing record", cbm_age_carry(model), 0u);
+  failures += expect(verbose, "aged record with a gap dropped",
+                     (uint32_t)cbm_feed_record(model, 0x30000102u | CBM_REC_FLAG_GAP,
+                                               (uint32_t)t_now - CBM_RECORD_AGE_LIMIT - 5u, t_now,
+                                               2),
+                     1u);
+  failures += expect(verbose, "its gap carried", cbm_age_carry(model), 3u);
+  failures += expect(verbose, "young record passes",
+                     (uint32_t)cbm_feed_record(model, 0x30000101u, (uint32_t)t_now, t_now, 0), 0u);
+  failures += expect(verbose, "aged records counted", (uint32_t)cbm_age_dropped(model), 2u);
+  failures += expect(verbose, "close of the aged block", (uint32_t)cbm_close(model), 1u);
+  block = cbm_head(model);
+  failures += expect(verbose, "aged block count", block->words[2], 2u);
+  failures += expect(verbose, "aged block drops", block->words[4], 7u);
+  failures += expect(verbose, "aged block flags", block->words[3], CBM_FLAG_DROP | CBM_FLAG_PADDED);
+  failures += expect(verbose, "aged block ts low", block->words[5], 0xE345678Au);
+  failures += expect(verbose, "aged block ts high", block->words[6], 0u);
+  failures += expect(verbose, "carrying record flagged", block->words[10],
+                     0x30000101u | CBM_REC_FLAG_GAP);
+  failures += expect(verbose, "aged block crc (zlib)", block->words[7], 0x8B5EC7D0u);
+  /* Carried drops saturate at rec_drops' 16 bits. */
+  (void)cbm_feed_record(model, 0, (uint32_t)t_now - CBM_RECORD_AGE_LIMIT, t_now, 0xFFF0u);
+  (void)cbm_feed_record(model, 0, (uint32_t)t_now - CBM_RECORD_AGE_LIMIT, t_now, 0x20u);
+  failures += expect(verbose, "carry saturates", cbm_age_carry(model), CBM_REC_DROPS_MAX);
+  cbm_free(model);
+  return failures;
 }
 
 int cbm_selftest(int verbose) {
@@ -357,5 +570,7 @@ int cbm_selftest(int verbose) {
   failures += expect(verbose, "stream block 1 crc (zlib)", block->words[7], 0xA204F1F8u);
   failures += expect(verbose, "stream block 1 sequence", block->words[1], 3u);
   cbm_free(model);
+  failures += selftest_word_stream(verbose);
+  failures += selftest_record_age(verbose);
   return failures;
 }

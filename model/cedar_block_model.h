@@ -1,6 +1,7 @@
-/* cedar_block_model: reference block packer of cedar-daq (Record path, memory and blocks).
- * Takes the accepted record stream, close events and stream commands and produces the
- * expected 1024-word blocks, header and CRC-32 included, in exposure order. */
+/* cedar_block_model: reference block packer of cedar-daq and of the companion blocks (Record
+ * path, memory and blocks; Companion blocks, blocks and the shared block writer). Takes the
+ * record stream, close events and stream commands and produces the expected 1024-word blocks,
+ * header and CRC-32 included, in exposure order; models the record-age drop point. */
 #ifndef CEDAR_BLOCK_MODEL_H
 #define CEDAR_BLOCK_MODEL_H
 
@@ -32,6 +33,12 @@ extern "C" {
 #define CBM_HDR_CRC 7u
 #define CBM_PRODUCER_OFFSET 0u
 #define CBM_CONSUMER_OFFSET 1u
+#define CBM_DAQ_RECORD_WORDS 2u
+/* A record this old (current time minus its ts_low, sample periods) at the staging head is
+ * dropped. */
+#define CBM_RECORD_AGE_LIMIT 0x40000000u
+/* rec_drops of the writer's word stream: 16 bits, saturating. */
+#define CBM_REC_DROPS_MAX 0xFFFFu
 
 typedef struct cbm_block {
   uint32_t sequence;  /* block number P */
@@ -45,8 +52,11 @@ typedef struct cbm_model {
   uint32_t ring_base;
   uint32_t ctrl_base;
   uint32_t produced;      /* P: blocks completed since reset */
-  /* open event block */
+  uint32_t block_type;    /* header type of record blocks */
+  uint32_t max_record_words;
+  /* open record block */
   uint32_t open_records;
+  uint32_t open_words;    /* payload words used */
   uint32_t open_drops;
   uint64_t open_th;
   uint32_t open_payload[CBM_PAYLOAD_WORDS];
@@ -59,6 +69,12 @@ typedef struct cbm_model {
   cbm_block_t *head;
   cbm_block_t *tail;
   uint32_t pending;
+  /* record-age drop point: drops not yet carried by a passing record, and all since reset */
+  uint32_t age_carry;
+  uint64_t age_dropped;
+  /* words of a record being assembled one word at a time (DPI) */
+  uint32_t build_words[CBM_PAYLOAD_WORDS];
+  uint32_t build_length;
 } cbm_model_t;
 
 /* CRC-32 as in zlib (reflected 0xEDB88320, init and final XOR 0xFFFFFFFF). */
@@ -71,7 +87,12 @@ uint32_t cbm_crc32_final(uint32_t state);
 /* CRC of a block's payload words 8..1023. */
 uint32_t cbm_payload_crc(const uint32_t *block_words);
 
+/* A new model packs cedar_daq's event blocks: type 0x01, two-word records. */
 cbm_model_t *cbm_new(uint32_t ring_blocks, uint32_t ring_base, uint32_t ctrl_base);
+/* Record source of another writer instance: its block type and longest record
+ * (1..CBM_PAYLOAD_WORDS words). Returns -1 if out of range, 0 otherwise. Call before the
+ * first record. */
+int cbm_set_source(cbm_model_t *model, uint32_t block_type, uint32_t max_record_words);
 void cbm_free(cbm_model_t *model);
 /* Reset of the chip: block numbering restarts, open block and queue are discarded. */
 void cbm_reset(cbm_model_t *model);
@@ -82,6 +103,26 @@ void cbm_reset(cbm_model_t *model);
  * low 32 bits must equal word1 (returns -1 otherwise, 0 on success). */
 int cbm_record(cbm_model_t *model, uint32_t word0, uint32_t word1, uint64_t ts_full,
                uint32_t gap_count);
+/* One record of the writer's word stream, taken whole: length words (1..max_record_words),
+ * written verbatim; ts_full is its rec_ts, drops its rec_drops. If fewer than length payload
+ * words remain in the open block, that block is completed padded first; a block whose
+ * payload is used up is completed unpadded. Returns the number of blocks completed (0..2),
+ * or -1 for a bad length. */
+int cbm_record_words(cbm_model_t *model, const uint32_t *words, uint32_t length,
+                     uint64_t ts_full, uint32_t drops);
+/* cedar_daq's record feed between staging and the writer: the record at the staging head
+ * with the gap count popped for it (0 if its gap flag is clear; word0 as in staging, gap flag
+ * included) and the 48-bit current time t_now when it is taken. Age (t_now - word1) mod 2^32
+ * at or above CBM_RECORD_AGE_LIMIT: dropped, counted, and it and its gap count are carried by
+ * the next passing record. Otherwise it passes with rec_ts = t_now - age and rec_drops = gap
+ * count plus the carried drops (16-bit saturating), gap flag set when that is non-zero.
+ * Returns 1 dropped, 0 passed (blocks completed are in the queue). */
+int cbm_feed_record(cbm_model_t *model, uint32_t word0, uint32_t word1, uint64_t t_now,
+                    uint32_t gap_count);
+/* Full 48-bit timestamp of a record with low half ts_low, taken at time t_now. */
+uint64_t cbm_full_timestamp(uint64_t t_now, uint32_t ts_low);
+uint32_t cbm_age_carry(const cbm_model_t *model);
+uint64_t cbm_age_dropped(const cbm_model_t *model);
 /* Flush, flush_timeout or span close: the open block (if any) is padded and completed.
  * Returns 1 if a block was completed, 0 if nothing was open. */
 int cbm_close(cbm_model_t *model);
@@ -100,6 +141,7 @@ uint32_t cbm_pending(const cbm_model_t *model);
 const cbm_block_t *cbm_head(const cbm_model_t *model);
 void cbm_pop(cbm_model_t *model);
 uint32_t cbm_open_records(const cbm_model_t *model);
+uint32_t cbm_open_words(const cbm_model_t *model);
 uint32_t cbm_produced(const cbm_model_t *model);
 /* Slot address of block number sequence. */
 uint32_t cbm_slot_address(const cbm_model_t *model, uint32_t sequence);

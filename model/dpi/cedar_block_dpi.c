@@ -8,12 +8,27 @@
  *   void cbm_dpi_free(chandle m)
  *   void cbm_dpi_reset(chandle m)                     chip reset: numbering restarts, open
  *                                                     block and expected queue discarded
+ *   int  cbm_dpi_set_source(chandle m, int unsigned block_type,
+ *                           int unsigned max_record_words)   another writer instance's
+ *                                                     source; -1 if out of range
  *   int  cbm_dpi_record(chandle m, int unsigned word0, int unsigned word1,
  *                       longint unsigned ts_full, int unsigned gap_count)
  *                                                     record accepted into staging, in order;
  *                                                     gap_count != 0 sets the gap flag and is
  *                                                     added to the block's drop count;
  *                                                     returns -1 if ts_full[31:0] != word1
+ *   void cbm_dpi_word(chandle m, int unsigned word)   next word of a record being assembled
+ *   int  cbm_dpi_record_words(chandle m, longint unsigned ts_full, int unsigned drops)
+ *                                                     the assembled words as one record of the
+ *                                                     writer's word stream; returns blocks
+ *                                                     completed, -1 for a bad length
+ *   int  cbm_dpi_feed_record(chandle m, int unsigned word0, int unsigned word1,
+ *                            longint unsigned t_now, int unsigned gap_count)
+ *                                                     cedar_daq's record feed at the staging
+ *                                                     head: 1 dropped by age, 0 passed
+ *   int unsigned cbm_dpi_age_carry(chandle m)         age drops not yet carried
+ *   longint unsigned cbm_dpi_age_dropped(chandle m)   records dropped by age since reset
+ *   longint unsigned cbm_dpi_full_timestamp(longint unsigned t_now, int unsigned ts_low)
  *   int  cbm_dpi_close(chandle m)                     flush / flush_timeout / span close:
  *                                                     pads and completes the open block;
  *                                                     returns 1 if a block was completed
@@ -29,6 +44,7 @@
  *   int unsigned cbm_dpi_head_sequence(chandle m)     its block number P
  *   void cbm_dpi_pop(chandle m)
  *   int unsigned cbm_dpi_open_records(chandle m)      records in the open event block
+ *   int unsigned cbm_dpi_open_words(chandle m)        payload words used in the open block
  *   int unsigned cbm_dpi_produced(chandle m)          blocks completed since reset
  *   int unsigned cbm_dpi_slot_address(chandle m, int unsigned sequence)
  *   int unsigned cbm_dpi_crc_init()                   CRC-32 (zlib) over words, least
@@ -56,6 +72,44 @@ void cbm_dpi_reset(void *model) { cbm_reset((cbm_model_t *)model); }
 int cbm_dpi_record(void *model, unsigned int word0, unsigned int word1,
                    unsigned long long ts_full, unsigned int gap_count) {
   return cbm_record((cbm_model_t *)model, word0, word1, (uint64_t)ts_full, gap_count);
+}
+
+int cbm_dpi_set_source(void *model, unsigned int block_type, unsigned int max_record_words) {
+  return cbm_set_source((cbm_model_t *)model, block_type, max_record_words);
+}
+
+void cbm_dpi_word(void *model, unsigned int word) {
+  cbm_model_t *instance = (cbm_model_t *)model;
+  if (instance->build_length < CBM_PAYLOAD_WORDS) {
+    instance->build_words[instance->build_length] = word;
+  }
+  /* A record longer than a payload is counted on and refused as a whole below. */
+  instance->build_length++;
+}
+
+int cbm_dpi_record_words(void *model, unsigned long long ts_full, unsigned int drops) {
+  cbm_model_t *instance = (cbm_model_t *)model;
+  uint32_t length = instance->build_length;
+  instance->build_length = 0;
+  if (length > CBM_PAYLOAD_WORDS) {
+    return -1;
+  }
+  return cbm_record_words(instance, instance->build_words, length, (uint64_t)ts_full, drops);
+}
+
+int cbm_dpi_feed_record(void *model, unsigned int word0, unsigned int word1,
+                        unsigned long long t_now, unsigned int gap_count) {
+  return cbm_feed_record((cbm_model_t *)model, word0, word1, (uint64_t)t_now, gap_count);
+}
+
+unsigned int cbm_dpi_age_carry(void *model) { return cbm_age_carry((const cbm_model_t *)model); }
+
+unsigned long long cbm_dpi_age_dropped(void *model) {
+  return cbm_age_dropped((const cbm_model_t *)model);
+}
+
+unsigned long long cbm_dpi_full_timestamp(unsigned long long t_now, unsigned int ts_low) {
+  return cbm_full_timestamp((uint64_t)t_now, ts_low);
 }
 
 int cbm_dpi_close(void *model) { return cbm_close((cbm_model_t *)model); }
@@ -96,6 +150,10 @@ void cbm_dpi_pop(void *model) { cbm_pop((cbm_model_t *)model); }
 
 unsigned int cbm_dpi_open_records(void *model) {
   return cbm_open_records((const cbm_model_t *)model);
+}
+
+unsigned int cbm_dpi_open_words(void *model) {
+  return cbm_open_words((const cbm_model_t *)model);
 }
 
 unsigned int cbm_dpi_produced(void *model) { return cbm_produced((const cbm_model_t *)model); }

@@ -39,7 +39,9 @@ unit                     role
 ``cedar_peak_detect``
 ``cedar_record_merge``   per-datapath record FIFOs, order-keeping merge, drop accounting
 ``cedar_staging_fifo``   256-record staging buffer on the RAM wrapper
+``cedar_record_feed``    record age check and drop, full timestamps, records to the writer
 ``cedar_block_writer``   block packing, header, CRC, ring, exposure, stream mode, flush
+                         (shared with the companion blocks)
 ``cedar_mem_arbiter``    two masters onto the memory port, in-order read routing
 ``cedar_cmd_ctrl``       doorbell, mailbox, validation, dispatch, replies, counters
 ``cedar_spi_master``     one 24-bit 3-wire SPI frame per command
@@ -98,7 +100,7 @@ ctrl_base           0x000020     any; +0 producer index, +1 consumer index      
 ring_base           0x000400     multiple of 1024                                   word addr
 ring_blocks         8            power of two, 1 .. 256                             blocks
 staging_depth       256          128, 256, 512 or 1024                              records
-merge_fifo_depth    8            2, 4 or 8                                          records
+merge_fifo_depth    8            4 or 8                                             records
 presel_adc          0x80         any byte, distinct from the other two              byte
 presel_clk          0x84         as above                                           byte
 presel_dac          0x85         as above                                           byte

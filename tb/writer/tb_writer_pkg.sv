@@ -7,12 +7,12 @@ package tb_writer_pkg;
   function automatic cfg_t writer_cfg();
     cfg_t cfg = CFG_DEFAULT;
 `ifdef WRITER_SMALL_CFG
-    // Smallest sizes: a partly used last datapath, a two-block ring, the shortest merge FIFOs
+    // Smallest sizes: a partly used last datapath, a two-block ring, the shortest legal merge FIFOs
     // and staging buffer, one read outstanding, short poll interval and interrupt.
     cfg.channels = 5'd10;
     cfg.ring_blocks = 9'd2;
     cfg.staging_depth = 11'd128;
-    cfg.merge_fifo_depth = 4'd2;
+    cfg.merge_fifo_depth = 4'd4;
     cfg.poll_interval = 16'd16;
     cfg.irq_pulse_cycles = 8'd1;
     cfg.max_reads = 3'd1;

@@ -7,8 +7,8 @@ package tb_writer_pkg;
   function automatic cfg_t writer_cfg();
     cfg_t cfg = CFG_DEFAULT;
 `ifdef WRITER_SMALL_CFG
-    // Smallest sizes: a partly used last datapath, a two-block ring, the shortest legal merge FIFOs
-    // and staging buffer, one read outstanding, short poll interval and interrupt.
+    // Smallest sizes: a partly used last datapath, a two-block ring, the shortest legal merge
+    // FIFOs and staging buffer, one read outstanding, short poll interval and interrupt.
     cfg.channels = 5'd10;
     cfg.ring_blocks = 9'd2;
     cfg.staging_depth = 11'd128;
@@ -17,6 +17,21 @@ package tb_writer_pkg;
     cfg.irq_pulse_cycles = 8'd1;
     cfg.max_reads = 3'd1;
     cfg.flush_timeout = 32'd300;
+`elsif WRITER_RING256_CFG
+    // The largest ring, high in the address space, with the largest staging buffer.
+    cfg.ring_blocks = 9'd256;
+    cfg.ring_base = 24'h80_0000;
+    cfg.staging_depth = 11'd1024;
+    cfg.poll_interval = 16'd64;
+    cfg.flush_timeout = 32'd1500;
+`elsif WRITER_RING32_CFG
+    // A ring of 32 blocks with 512 records of staging, two reads outstanding.
+    cfg.ring_blocks = 9'd32;
+    cfg.ring_base = 24'h01_0000;
+    cfg.staging_depth = 11'd512;
+    cfg.max_reads = 3'd2;
+    cfg.poll_interval = 16'd100;
+    cfg.flush_timeout = 32'd1500;
 `else
     // A flush timeout long enough that the other tests fill or flush their blocks first.
     cfg.flush_timeout = 32'd1500;

@@ -41,7 +41,8 @@ class writer_env;
   localparam int unsigned SLOTS = SLOTS_PER_DP;
   localparam logic [31:0] GAP_BIT = 32'h1 << (24 + FLAG_GAP);
   localparam int unsigned BLOCK_CYCLES = BLOCK_WORDS + 1;  // payload, header, producer index
-  localparam longint unsigned WATCHDOG_CYCLES = 400_000;
+  // Long enough for a stream to fill the largest ring twice over.
+  localparam longint unsigned WATCHDOG_CYCLES = 400_000 + 4 * BLOCK_CYCLES * WRITER_CFG.ring_blocks;
   // Tolerance, in cycles, on when a flush timeout takes effect (record path latency).
   localparam longint unsigned TIMEOUT_SLACK = 64;
   localparam int unsigned POLL_SLACK = 16;
@@ -61,6 +62,11 @@ class writer_env;
   int unsigned burst_periods;  // periods left in which the burst datapaths emit in every slot
   bit [NDP-1:0] burst_mask;
   int unsigned simul_periods;  // periods left in which every datapath emits in every slot
+  // Every simul_every periods (0: never) a period with a record on every channel, simul_bursts
+  // times.
+  int unsigned simul_every;
+  int unsigned simul_bursts;
+  int unsigned skip_every;  // datapath 1 plans no record in one period of every skip_every
   int unsigned ts_lag_max;  // a record's maximum precedes its emission by up to this
   int unsigned ts_lag_min;  // and by at least this
   longint unsigned ts_start;  // timestamp at reset release
@@ -99,6 +105,7 @@ class writer_env;
   int unsigned planned_slot[NDP];
   bit burst_active;
   bit simul_active;
+  longint unsigned period_count;
   bit flush_now;
   bit stream_now;
   int unsigned stream_count;
@@ -149,6 +156,7 @@ class writer_env;
   longint unsigned stream_load_log[$];  // every stream block: cycle its first word was loaded
   longint unsigned stream_expose_log[$];  // every stream block: producer-index grant cycle
   int unsigned block_cycles[$];  // first payload grant to producer-index grant, per block
+  longint unsigned first_payload_log[$];  // grant cycle of every block's first payload word
   int unsigned max_staged;
 
   function new(virtual writer_if #(WRITER_NDP) writer_vif, virtual cedar_mem_if port_vif,
@@ -173,6 +181,10 @@ class writer_env;
     burst_periods = 0;
     burst_mask = '0;
     simul_periods = 0;
+    simul_every = 0;
+    simul_bursts = 0;
+    skip_every = 0;
+    period_count = 0;
     ts_lag_max = 40;
     ts_lag_min = 0;
     ts_start = 0;
@@ -376,11 +388,17 @@ class writer_env;
     if (burst_periods > 0) burst_periods--;
     simul_active = simul_periods > 0;
     if (simul_periods > 0) simul_periods--;
+    period_count++;
+    if (simul_every != 0 && simul_bursts > 0 && period_count % simul_every == 0) begin
+      simul_active = 1'b1;
+      simul_bursts--;
+    end
     for (int dp = 0; dp < NDP; dp++) begin
       int valid_slots = int'(CFG.channels) - dp * SLOTS;
       if (valid_slots > SLOTS) valid_slots = SLOTS;
       planned_slot[dp] = (rand32() % 1000 < rec_permille) ? rand32() % valid_slots : SLOTS;
     end
+    if (skip_every != 0 && NDP > 1 && period_count % skip_every == 0) planned_slot[1] = SLOTS;
   endfunction
 
   // A record for the next cycle: unique peak field (a serial number), random over-range and
@@ -572,6 +590,7 @@ class writer_env;
       check_event(blk);
     end
     compare_block(blk);
+    first_payload_log.push_back(blk.first_payload.cycle);
     cycles = int'(blk.exposed_cycle - blk.first_payload.cycle + 1);
     block_cycles.push_back(cycles);
     if (check_rate && cycles != BLOCK_CYCLES) begin
@@ -978,6 +997,9 @@ class writer_env;
       "merge_stress": test_merge_stress();
       "stream_flush_full": test_stream_flush_full();
       "stream_flush_gap": test_stream_flush_gap();
+      "ring_wrap": test_ring_wrap();
+      "merge_burst": test_merge_burst();
+      "rate_long": test_rate_long();
       default: $fatal(1, "tb_writer: unknown test %s", test_name);
     endcase
     finish();
@@ -1591,6 +1613,202 @@ class writer_env;
     $display(
         "tb_writer: stream_flush_gap: %0d flushes, %0d completed the next block, %0d ended the stream before it, %0d stream blocks checked",
         cases, completed, ended, stream_blocks);
+  endtask
+
+  // Bursts of one record on every channel in one sample period, through merge, staging, feed
+  // and writer with grant always high (Record path, record rate): isolated, none is dropped;
+  // repeated every NDP + 1 periods (merge FIFO depth 4) or NDP periods (depth 8) while staging
+  // has room, none is dropped. Then the shortest repetition period without a merge drop is
+  // measured and printed against the specification's.
+  task test_merge_burst();
+    int unsigned spec_period = (int'(CFG.merge_fifo_depth) == 4) ? NDP + 1 : NDP;
+    // Few enough bursts that staging never fills, whatever the period.
+    int unsigned bursts = int'(CFG.staging_depth) / int'(CFG.channels) / 2;
+    int unsigned measured = 0;
+    longint unsigned drops_before;
+    longint unsigned emitted_before;
+    merge_mode = 1'b1;
+    sram.set_grant(100, 1);
+    // No random records: only the bursts.
+    rec_permille = 0;
+    sources_on   = 1'b1;
+    for (int index = 0; index < 40; index++) begin
+      simul_periods = 1;
+      wait_cycles(SLOTS * (12 + rand32() % 20));
+    end
+    flush();
+    if (emitted != 40 * int'(CFG.channels) || accepted != emitted) begin
+      $fatal(1, "tb_writer: isolated bursts: %0d records emitted, %0d written to staging", emitted,
+             accepted);
+    end
+    if (status_drops != 0 || missing != 0) begin
+      $fatal(1, "tb_writer: %0d records dropped in isolated bursts on all %0d channels",
+             status_drops, CFG.channels);
+    end
+    $display(
+        "tb_writer: merge_burst: 40 isolated periods with a record on all %0d channels: no drop",
+        CFG.channels);
+    for (int unsigned period = 1; period <= spec_period + 1; period++) begin
+      // Below the specification's period the merge FIFOs and the gap FIFO overflow together:
+      // gap flags are taken as written, drop counts checked in total.
+      loose_gaps = period < spec_period;
+      drops_before = status_drops;
+      emitted_before = emitted;
+      period_count = 0;
+      simul_every = period;
+      simul_bursts = bursts;
+      rec_permille = 0;
+      sources_on = 1'b1;
+      wait_cycles(SLOTS * period * (bursts + 2) + 200);
+      flush();
+      if (emitted - emitted_before != bursts * int'(CFG.channels)) begin
+        $fatal(1, "tb_writer: %0d records emitted in %0d bursts", emitted - emitted_before, bursts);
+      end
+      $display(
+          "tb_writer: merge_burst: a record on all %0d channels every %0d periods, %0d times: %0d dropped",
+          CFG.channels, period, bursts, status_drops - drops_before);
+      if (status_drops == drops_before && measured == 0) measured = period;
+      if (period >= spec_period && status_drops != drops_before) begin
+        $fatal(
+            1,
+            "tb_writer: %0d records dropped with a full period every %0d periods (specification: none at %0d or more)",
+            status_drops - drops_before, period, spec_period);
+      end
+    end
+    $display(
+        "tb_writer: merge_burst: shortest repetition without a drop %0d periods (specification: %0d at merge FIFO depth %0d, %0d datapaths)",
+        measured, spec_period, CFG.merge_fifo_depth, NDP);
+  endtask
+
+  // Long-run rate with grant always high (Record path, record rate): two records per period,
+  // above the writer's rate, keep staging from running dry, and the block period (first payload
+  // word to the next block's) must not exceed 1029 cycles for 508 records; then 1.95 records per
+  // period, below it, for 48 blocks without a drop.
+  task test_rate_long();
+    localparam int unsigned SPEC_BLOCK_PERIOD = 1029;
+    localparam int unsigned MEASURED_BLOCKS = 10;
+    int unsigned first;
+    longint unsigned longest = 0;
+    longint unsigned shortest = 0;
+    longint unsigned start_cycle;
+    longint unsigned start_emitted;
+    real rate;
+    sram.set_grant(100, 1);
+    if (NDP < 2) $fatal(1, "tb_writer: rate_long needs two datapaths");
+    dp_mask = NDP'(3);
+    first = blocks_checked;
+    rec_permille = 1000;
+    sources_on = 1'b1;
+    wait_exposed(first + MEASURED_BLOCKS + 3, (MEASURED_BLOCKS + 4) * 1200);
+    // Blocks 2 on: staging holds records at every block start.
+    for (int unsigned index = first + 3; index < first + MEASURED_BLOCKS + 3; index++) begin
+      longint unsigned period = first_payload_log[index] - first_payload_log[index-1];
+      if (longest == 0 || period > longest) longest = period;
+      $display("tb_writer: rate_long: block %0d period %0d", index, period);
+      if (shortest == 0 || period < shortest) shortest = period;
+    end
+    if (missing != 0 || status_drops != 0) $fatal(1, "tb_writer: drops at two records per period");
+    $display(
+        "tb_writer: rate_long: writer saturated: 508 records per %0d..%0d cycles, %0.3f records per sample period (specification: 508 per %0d cycles, %0.3f)",
+        shortest, longest, 508.0 * 4.0 / real'(longest), SPEC_BLOCK_PERIOD,
+        508.0 * 4.0 / real'(SPEC_BLOCK_PERIOD));
+    if (longest > SPEC_BLOCK_PERIOD) begin
+      $fatal(1, "tb_writer: block period %0d cycles, above the specification's %0d", longest,
+             SPEC_BLOCK_PERIOD);
+    end
+    flush();
+    // Just below the writer's rate: 39 records per 20 periods.
+    skip_every = 20;
+    start_cycle = cycle;
+    start_emitted = emitted;
+    first = blocks_checked;
+    rec_permille = 1000;
+    sources_on = 1'b1;
+    wait_exposed(consumer.exposed + 48, 48 * 1200);
+    rate = real'(emitted - start_emitted) * 4.0 / real'(cycle - start_cycle);
+    sources_on = 1'b0;
+    skip_every = 0;
+    dp_mask = '1;
+    flush();
+    if (missing != 0 || status_drops != 0) begin
+      $fatal(1, "tb_writer: %0d records dropped at %0.3f records per period", status_drops, rate);
+    end
+    $display(
+        "tb_writer: rate_long: %0.3f records per sample period (%0.1f M records/s) for %0d blocks: no drop, at most %0d records waiting",
+        rate, rate * 100.0, blocks_checked - first, max_staged);
+  endtask
+
+  // A ring of any size: a counted stream of exactly ring_blocks blocks fills it with the
+  // consumer holding; records then wait in staging and drop while the writer polls, and no
+  // block is exposed beyond the ring. After a partial release the slot index wraps (block
+  // ring_blocks goes to slot 0) and a second stream fills the ring again across the wrap.
+  task test_ring_wrap();
+    int unsigned ring = int'(CFG.ring_blocks);
+    int unsigned released;
+    int unsigned second;
+    int unsigned base;
+    int unsigned polls;
+    longint unsigned drops_before;
+    sram.set_grant(100, 1);
+    sram.set_read_latency(1, 3);
+    consumer.hold = 1'b1;
+    check_rate = 1'b1;
+    stream(ring);
+    wait_exposed(ring, ring * (BLOCK_CYCLES + 64) + 1000);
+    check_rate = 1'b0;
+    wait_cycles(200);
+    if (vif.streaming !== 1'b0 || consumer.exposed != ring) begin
+      $fatal(1, "tb_writer: stream of %0d blocks: %0d exposed, streaming %b", ring,
+             consumer.exposed, vif.streaming);
+    end
+    // Ring full with records arriving: staging fills and drops.
+    drops_before = status_drops;
+    run_sources(450, 3 * int'(CFG.staging_depth) + 4 * int'(CFG.poll_interval) + 2000);
+    sources_on = 1'b0;
+    if (vif.ring_full !== 1'b1) $fatal(1, "tb_writer: ring_full_o low with the ring full");
+    if (consumer.exposed != ring) $fatal(1, "tb_writer: ring overrun");
+    if (status_drops == drops_before) $fatal(1, "tb_writer: no drop with the ring full");
+    polls = check_polls();
+    if (polls < 3) $fatal(1, "tb_writer: only %0d polls at the poll interval", polls);
+    // Release a little more than half the ring; the staged records take the first free slots,
+    // from slot 0 on.
+    consumer.delay_min = 0;
+    consumer.delay_max = 0;
+    consumer.hold = 1'b0;
+    released = ring / 2 + 1;
+    for (
+        int unsigned waited = 0; waited < 20 * ring && consumer.consumed < released; waited++
+    ) begin
+      @(posedge vif.clk_i);
+    end
+    consumer.hold = 1'b1;
+    // The staged records go out, the last block padded by a flush, before the stream.
+    flush();
+    // A second stream fills the remaining slots and two more: the writer waits for them.
+    base   = consumer.exposed;
+    second = ring - (consumer.exposed - consumer.consumed) + 2;
+    stream(second);
+    wait_ring_full(second * (BLOCK_CYCLES + 64) + 4000);
+    wait_cycles(3 * int'(CFG.poll_interval) + 100);
+    if (consumer.exposed - consumer.consumed != ring || vif.ring_full !== 1'b1) begin
+      $fatal(1, "tb_writer: ring not held full across the slot wrap (%0d exposed, %0d released)",
+             consumer.exposed, consumer.consumed);
+    end
+    if (consumer.exposed <= ring) $fatal(1, "tb_writer: the slot index did not wrap");
+    $display(
+        "tb_writer: ring_wrap: ring of %0d full at block %0d (%0d released), slot index wrapped",
+        ring, consumer.exposed, consumer.consumed);
+    consumer.delay_min = 10;
+    consumer.delay_max = 100;
+    consumer.hold = 1'b0;
+    wait_exposed(base + second, 4 * second * BLOCK_CYCLES + 4000);
+    wait_cycles(2 * BLOCK_CYCLES);
+    if (vif.streaming !== 1'b0) $fatal(1, "tb_writer: second stream did not end");
+    run_sources(300, 4000);
+    flush();
+    if (blocks_checked < ring + ring / 2 + 3) begin
+      $fatal(1, "tb_writer: only %0d blocks checked on a ring of %0d", blocks_checked, ring);
+    end
   endtask
 
   // Random contents in the ring and control words, random inputs during reset, then normal

@@ -24,7 +24,7 @@ package cedar_pkg;
     logic [MEM_ADDR_W-1:0] ring_base;         // multiple of 1024
     logic [8:0]            ring_blocks;       // power of two, 1..256
     logic [10:0]           staging_depth;     // records: 128, 256, 512 or 1024
-    logic [3:0]            merge_fifo_depth;  // records per datapath: 2, 4 or 8
+    logic [3:0]            merge_fifo_depth;  // records per datapath: 4 or 8
     logic [7:0]            presel_adc;        // preselection byte of the ADCs
     logic [7:0]            presel_clk;        // preselection byte of the clock manager
     logic [7:0]            presel_dac;        // preselection byte of the offset DAC

@@ -52,8 +52,10 @@ module cedar_record_merge #(
   if (int'(CFG.channels) < 1 || int'(CFG.channels) > cedar_pkg::MAX_CHANNELS) begin : gen_ch_check
     $error("cedar_record_merge: channels must be 1..16");
   end
-  if (!(DEPTH == 2 || DEPTH == 4 || DEPTH == 8)) begin : gen_depth_check
-    $error("cedar_record_merge: merge_fifo_depth must be 2, 4 or 8");
+  // In a period with a record on every channel, a datapath above the first holds all four of
+  // its records before the first of them can leave: a shallower FIFO would drop them.
+  if (!(DEPTH == 4 || DEPTH == 8)) begin : gen_depth_check
+    $error("cedar_record_merge: merge_fifo_depth must be 4 or 8");
   end
 
   typedef logic [NDP-1:0][PCNT_W-1:0] period_count_t;
@@ -363,6 +365,53 @@ module cedar_record_merge #(
       slot_i
   ) + cedar_pkg::SLOT_W'(1))
   else $error("cedar_record_merge: slot sequence broken");
+
+  // Drop accounting, from shadow totals kept only for these checks: every record that arrives
+  // is held, accepted into staging or counted as dropped, exactly once; and every drop is in
+  // a gap count pushed to the gap FIFO or still pending (until pending_gap saturates).
+  logic [31:0] chk_arrived_q;
+  logic [31:0] chk_accepted_q;
+  logic [31:0] chk_dropped_q;
+  logic [31:0] chk_gap_pushed_q;
+  logic        chk_gap_sat_q;
+  logic [31:0] chk_arrivals;
+  logic [31:0] chk_held;
+
+  always_comb begin
+    chk_arrivals = '0;
+    chk_held     = 32'(out_valid_q);
+    for (int dp = 0; dp < NDP; dp++) begin
+      chk_arrivals = chk_arrivals + 32'(dp_rec_valid_i[dp]);
+      chk_held     = chk_held + 32'(fifo_count_q[dp]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_arrived_q    <= '0;
+      chk_accepted_q   <= '0;
+      chk_dropped_q    <= '0;
+      chk_gap_pushed_q <= '0;
+      chk_gap_sat_q    <= 1'b0;
+    end else begin
+      chk_arrived_q  <= chk_arrived_q + chk_arrivals;
+      chk_accepted_q <= chk_accepted_q + 32'(stg_accept);
+      chk_dropped_q  <= chk_dropped_q + 32'(drop_inc_o);
+      if (gap_push) begin
+        chk_gap_pushed_q <= chk_gap_pushed_q + 32'(pending_gap_q);
+      end
+      if (gap_sum[GAP_W]) begin
+        chk_gap_sat_q <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   chk_arrived_q == chk_accepted_q + chk_dropped_q + chk_held)
+  else $error("cedar_record_merge: a record was lost or counted twice");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   chk_gap_sat_q || chk_dropped_q == chk_gap_pushed_q + 32'(pending_gap_q))
+  else $error("cedar_record_merge: a drop is missing from the gap counts");
 
   // Emission order: a shadow of every FIFO entry's period number and slot, kept only for this
   // check, shows the forwarded sequence strictly increasing in (period, datapath, slot).

@@ -18,7 +18,7 @@ module tb_top;
       ring_base: 24'h00_4000,
       ring_blocks: 9'd2,
       staging_depth: 11'd128,
-      merge_fifo_depth: 4'd2,
+      merge_fifo_depth: 4'd4,
       presel_adc: 8'h10,
       presel_clk: 8'h22,
       presel_dac: 8'h7F,

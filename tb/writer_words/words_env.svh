@@ -34,6 +34,7 @@ class words_env;
   localparam int unsigned BLOCK_CYCLES = BLOCK_WORDS + 1;  // payload, header, producer index
   localparam longint unsigned WATCHDOG_CYCLES = 600_000;
   localparam int unsigned POLL_SLACK = 16;
+  localparam longint unsigned TIMEOUT_SLACK = 16;
 
   virtual words_if vif;
   cedar_sram_model sram;
@@ -53,6 +54,9 @@ class words_env;
   longint unsigned ts_start;
   bit garbage_in_reset;
   bit check_rate;  // every block takes one cycle per word
+  // Grant high: a block closed by the timeout pads within TIMEOUT_SLACK cycles of its deadline,
+  // or as soon as a record in progress at the deadline is complete.
+  bit timeout_exact;
   bit ts_set_pending;
   longint unsigned ts_set_value;
   // Records queued by a directed test, sent before random ones.
@@ -81,6 +85,7 @@ class words_env;
   longint unsigned exposed_pulse_cycle;
   int unsigned irq_run;
   longint unsigned open_th;  // T_H of the model's open block
+  longint unsigned open_last_taken;  // cycle the last word of its last record was taken
   int unsigned serial;
 
   // ---- statistics ----
@@ -123,6 +128,7 @@ class words_env;
     ts_start = 0;
     garbage_in_reset = 1'b0;
     check_rate = 1'b0;
+    timeout_exact = 1'b0;
     ts_set_pending = 1'b0;
     cycle = 0;
     in_reset = 1'b1;
@@ -433,6 +439,7 @@ class words_env;
     if (result < 0) $fatal(1, "tb_writer_words: model refused a record of %0d words", rec.length);
     // The record opened the next block when the one before was completed for it.
     if (cbm_dpi_open_records(model) == 1) open_th = rec.ts;
+    open_last_taken = rec.last_taken;
   endfunction
 
   function void check_block(cedar_block blk);
@@ -490,6 +497,19 @@ class words_env;
     end else if (flush_pending) begin
       flush_blocks++;
     end else if (CFG.flush_timeout != 0 && pad_cycle + 2 * SLOTS >= deadline) begin
+      // A record whose words were being taken at the deadline is completed first.
+      longint unsigned due = (open_last_taken > deadline) ? open_last_taken : deadline;
+      if (timeout_exact && pad_cycle > due + TIMEOUT_SLACK) begin
+        $fatal(
+            1,
+            "tb_writer_words: block %0d: flush timeout deadline cycle %0d, padding only from cycle %0d",
+            blk.block_number, deadline, pad_cycle);
+      end
+      if (timeout_exact) begin
+        $display(
+            "tb_writer_words: block %0d closed by the flush timeout: deadline cycle %0d, last record complete %0d, padding from %0d",
+            blk.block_number, deadline, open_last_taken, pad_cycle);
+      end
       timeout_blocks++;
     end else if (ts_at(
             pad_cycle
@@ -807,6 +827,7 @@ class words_env;
   // deadline (a long gap between its words) stays whole in its block.
   task test_flush_timeout();
     sram.set_grant(100, 1);
+    timeout_exact = 1'b1;
     for (int index = 0; index < 6; index++) begin
       directed.push_back(make_record(rand_range(1, MAX_LEN), index));
       wait_cycles(int'(CFG.flush_timeout) * SLOTS / 3);

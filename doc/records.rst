@@ -184,6 +184,16 @@ cycle it checks the ring again (its registered check is one cycle stale after th
 index steps), the next it opens the block, and in the one after that it places the first payload
 word: 1025 + 4 = 1029 cycles per 508 records.
 
+That holds while the ring check passes on the cached consumer index. When the cached index
+shows the ring full, the writer reads the consumer index before it opens the block; with the
+slot already free, and the previous read granted at least ``poll_interval`` cycles before, that
+read costs ``5 + L`` cycles (``POLL_WAIT``, ``POLL_READ``, the read's grant, ``L`` cycles of
+read latency, then two ``CHECK`` cycles, the first stale), 6 at ``L = 1``. After a read that
+finds the consumer at most one block behind, the next ``ring_blocks - 1`` blocks open on the
+cached index, so a consumer that keeps up costs ``(5 + L) / (ring_blocks - 1)`` cycles per
+block on average (0.86 at ``ring_blocks`` = 8 and ``L`` = 1: 1.973 records per sample
+period); a ring of one block reads the index before every block.
+
 So the long-run rate without drops is the writer's, 1.975 records per sample period summed
 over all channels (at 16 channels, one record per channel every 8.1 periods on average). Above
 it, staging fills at the difference: at ``r`` records per sample period into staging

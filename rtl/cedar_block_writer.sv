@@ -1,22 +1,24 @@
-// cedar_block_writer: packs staged records (or, in stream mode, a counter) into 1024-word
-// blocks in the SRAM ring: payload and padding first with an on-the-fly CRC-32, the header
-// last, then the producer-index write that exposes the block. Checks the ring slot against
-// the cached consumer index and polls it while the ring is full. One word per cycle while
-// grant is high: the next word is prepared from registers, and a grant only loads it.
+// cedar_block_writer: packs a word stream of records (or, in stream mode, a counter) into
+// 1024-word blocks in the SRAM ring, each record whole inside one block: payload and padding
+// first with an on-the-fly CRC-32, the header last, then the producer-index write that exposes
+// the block. Checks the ring slot against the cached consumer index and polls it while the
+// ring is full. One word per cycle while grant is high: the next word is prepared from
+// registers, and a grant only loads it. Shared by cedar_daq and the companion blocks.
 module cedar_block_writer #(
-    parameter cedar_pkg::cfg_t CFG   = cedar_pkg::CFG_DEFAULT,
-    parameter type             req_t = cedar_pkg::mem_req_t,
-    parameter type             rsp_t = cedar_pkg::mem_rsp_t
+    parameter cedar_pkg::writer_cfg_t WCFG  = cedar_pkg::daq_writer_cfg(cedar_pkg::CFG_DEFAULT),
+    parameter type                    req_t = cedar_pkg::mem_req_t,
+    parameter type                    rsp_t = cedar_pkg::mem_rsp_t
 ) (
     input  logic                                               clk_i,
     input  logic                                               rst_ni,
-    // Staging buffer read side.
-    input  logic                                               stg_valid_i,
-    input  cedar_pkg::record_t                                 stg_data_i,
-    output logic                                               stg_pop_o,
-    // Gap FIFO of the record merge.
-    output logic                                               gap_pop_o,
-    input  logic                  [cedar_pkg::GAP_COUNT_W-1:0] gap_count_i,
+    // Word stream with record boundaries; length, timestamp and drops come with the first word.
+    input  logic                                               rec_valid_i,
+    input  logic                  [ cedar_pkg::MEM_DATA_W-1:0] rec_word_i,
+    input  logic                                               rec_first_i,
+    input  logic                  [  cedar_pkg::REC_LEN_W-1:0] rec_len_i,
+    input  cedar_pkg::timestamp_t                              rec_ts_i,
+    input  logic                  [cedar_pkg::GAP_COUNT_W-1:0] rec_drops_i,
+    output logic                                               rec_ready_o,
     // Time: timestamp of the next capture, and the sample strobe.
     input  cedar_pkg::timestamp_t                              timestamp_i,
     input  logic                                               strobe_i,
@@ -39,31 +41,40 @@ module cedar_block_writer #(
   localparam int unsigned TS_W = cedar_pkg::TS_W;
   localparam int unsigned WIDX_W = $clog2(cedar_pkg::BLOCK_WORDS);
   localparam int unsigned SLOT_HI_W = ADDR_W - WIDX_W;
-  localparam int unsigned REC_CNT_W = $clog2(cedar_pkg::RECORDS_PER_BLOCK + 1);
+  localparam int unsigned LEN_W = cedar_pkg::REC_LEN_W;
+  localparam int unsigned GAP_W = cedar_pkg::GAP_COUNT_W;
+  // Records in a block: up to one per payload word.
+  localparam int unsigned REC_CNT_W = $clog2(cedar_pkg::PAYLOAD_WORDS + 1);
   localparam logic [WIDX_W-1:0] FIRST_PAYLOAD = WIDX_W'(cedar_pkg::HEADER_WORDS);
   localparam logic [WIDX_W-1:0] LAST_WORD = WIDX_W'(cedar_pkg::BLOCK_WORDS - 1);
   localparam logic [WIDX_W-1:0] LAST_HEADER = WIDX_W'(cedar_pkg::HEADER_WORDS - 1);
-  localparam logic [REC_CNT_W-1:0] LAST_RECORD = REC_CNT_W'(cedar_pkg::RECORDS_PER_BLOCK - 1);
-  localparam logic [SLOT_HI_W-1:0] RING_HI = CFG.ring_base[ADDR_W-1:WIDX_W];
-  localparam logic [SLOT_HI_W-1:0] RING_MASK = SLOT_HI_W'(int'(CFG.ring_blocks) - 1);
-  localparam logic [ADDR_W-1:0] PRODUCER_ADDR = CFG.ctrl_base + cedar_pkg::PRODUCER_OFFSET;
-  localparam logic [ADDR_W-1:0] CONSUMER_ADDR = CFG.ctrl_base + cedar_pkg::CONSUMER_OFFSET;
+  localparam logic [SLOT_HI_W-1:0] RING_HI = WCFG.ring_base[ADDR_W-1:WIDX_W];
+  localparam logic [SLOT_HI_W-1:0] RING_MASK = SLOT_HI_W'(int'(WCFG.ring_blocks) - 1);
+  localparam logic [ADDR_W-1:0] PRODUCER_ADDR = WCFG.ctrl_base + cedar_pkg::PRODUCER_OFFSET;
+  localparam logic [ADDR_W-1:0] CONSUMER_ADDR = WCFG.ctrl_base + cedar_pkg::CONSUMER_OFFSET;
   localparam logic [31:0] STREAM_COUNT = cedar_pkg::PAYLOAD_WORDS;
   localparam logic [31:0] SPAN_LIMIT_LO = cedar_pkg::BLOCK_SPAN_LIMIT[31:0];
   localparam logic [15:0] SPAN_LIMIT_HI = cedar_pkg::BLOCK_SPAN_LIMIT[TS_W-1:32];
 
-  if (CFG.ring_base[WIDX_W-1:0] != '0) begin : gen_ring_base_check
+  if (WCFG.ring_base[WIDX_W-1:0] != '0) begin : gen_ring_base_check
     $error("cedar_block_writer: ring_base must be a multiple of 1024");
   end
-  if (CFG.ring_blocks < 1 || CFG.ring_blocks > 256 ||
-      (CFG.ring_blocks & (CFG.ring_blocks - 9'd1)) != '0) begin : gen_ring_blocks_check
+  if (WCFG.ring_blocks < 1 || WCFG.ring_blocks > 256 ||
+      (WCFG.ring_blocks & (WCFG.ring_blocks - 9'd1)) != '0) begin : gen_ring_blocks_check
     $error("cedar_block_writer: ring_blocks must be a power of two, 1..256");
   end
-  if (CFG.poll_interval < 16'd1) begin : gen_poll_check
+  if (WCFG.poll_interval < 16'd1) begin : gen_poll_check
     $error("cedar_block_writer: poll_interval must be at least 1");
   end
-  if (CFG.irq_pulse_cycles < 8'd1) begin : gen_irq_check
+  if (WCFG.irq_pulse_cycles < 8'd1) begin : gen_irq_check
     $error("cedar_block_writer: irq_pulse_cycles must be at least 1");
+  end
+  if (WCFG.max_record_words < 1 || 32'(WCFG.max_record_words) > cedar_pkg::PAYLOAD_WORDS)
+  begin : gen_record_words_check
+    $error("cedar_block_writer: max_record_words must be 1..1016");
+  end
+  if (WCFG.block_type == cedar_pkg::BLOCK_TYPE_STREAM) begin : gen_block_type_check
+    $error("cedar_block_writer: the block type of record blocks must differ from the stream type");
   end
 
   // One block, in order; POLL_RESP waits for the consumer-index read data and EXPOSE_WAIT
@@ -110,7 +121,8 @@ module cedar_block_writer #(
   // Block being written.
   logic                   blk_stream_q;
   logic   [   WIDX_W-1:0] widx_q;
-  logic                   half_q;
+  // Words of the record in progress still to come: zero at a record boundary.
+  logic   [    LEN_W-1:0] rec_left_q;
   logic   [REC_CNT_W-1:0] rec_count_q;
   logic                   padded_q;
   logic   [SLOT_HI_W-1:0] slot_hi_q;
@@ -142,6 +154,8 @@ module cedar_block_writer #(
   // ---------------------------------------------------------------------------------------
   logic                   granted;
   logic                   reg_free;
+  logic                   at_boundary;
+  logic                   rec_fits;
   logic                   close_pad;
   logic                   tmo_hit_q;
   logic                   span_hit_q;
@@ -152,6 +166,7 @@ module cedar_block_writer #(
   logic   [   DATA_W-1:0] gen_wdata;
   logic                   gen_payload;
   logic                   gen_expose;
+  logic                   gen_take;
   logic                   load;
   logic   [         31:0] th_lo_q;
   logic   [         15:0] th_hi_q;
@@ -159,9 +174,15 @@ module cedar_block_writer #(
   assign granted = req_valid_q && mem_rsp_i.gnt;
   assign reg_free = !req_valid_q || mem_rsp_i.gnt;
 
-  // An open event block closes padded at a record boundary.
-  assign close_pad = (rec_count_q != '0) &&
-                     (tmo_hit_q || span_hit_q || (flush_pend_q && !stg_valid_i));
+  // An open record block closes padded at a record boundary: by a close condition, or when
+  // the offered record needs more words than the block has left. The record's length and the
+  // word index are registers, so the compare needs no grant.
+  assign at_boundary = (rec_left_q == '0);
+  assign rec_fits = (WIDX_W + 1)'(rec_len_i) <=
+      (WIDX_W + 1)'(cedar_pkg::BLOCK_WORDS) - (WIDX_W + 1)'(widx_q);
+  assign close_pad = at_boundary && (rec_count_q != '0) &&
+                     (tmo_hit_q || span_hit_q || (flush_pend_q && !rec_valid_i) ||
+                      (rec_valid_i && !rec_fits));
 
   always_comb begin
     logic [31:0] flags;
@@ -174,7 +195,7 @@ module cedar_block_writer #(
         header_word = {
           cedar_pkg::BLOCK_MAGIC,
           8'(cedar_pkg::HEADER_WORDS),
-          blk_stream_q ? cedar_pkg::BLOCK_TYPE_STREAM : cedar_pkg::BLOCK_TYPE_EVENT
+          blk_stream_q ? cedar_pkg::BLOCK_TYPE_STREAM : WCFG.block_type
         };
       end
       3'(cedar_pkg::HDR_SEQUENCE): header_word = prod_q;
@@ -194,6 +215,7 @@ module cedar_block_writer #(
     gen_wdata   = cedar_pkg::PAD_WORD;
     gen_payload = 1'b0;
     gen_expose  = 1'b0;
+    gen_take    = 1'b0;
     case (state_q)
       POLL_READ: begin
         gen_valid = 1'b1;
@@ -206,14 +228,12 @@ module cedar_block_writer #(
         if (blk_stream_q) begin
           gen_valid = 1'b1;
           gen_wdata = stream_word;
-        end else if (half_q) begin
-          gen_valid = 1'b1;
-          gen_wdata = stg_data_i[63:32];
         end else if (close_pad) begin
           gen_valid = 1'b1;
-        end else if (stg_valid_i) begin
+        end else if (rec_valid_i) begin
           gen_valid = 1'b1;
-          gen_wdata = stg_data_i[31:0];
+          gen_wdata = rec_word_i;
+          gen_take  = 1'b1;
         end
       end
       PAD: begin
@@ -273,7 +293,8 @@ module cedar_block_writer #(
   logic [SLOT_HI_W-1:0] slot_hi;
   logic                 block_init;
   logic                 first_word;
-  logic                 rec_pop;
+  logic                 rec_take;
+  logic                 rec_start;
   logic                 expose_granted;
   logic                 stream_stop;
   logic                 flush_seen;
@@ -292,11 +313,11 @@ module cedar_block_writer #(
   assign block_init     = (state_q == CHECK) && block_start_ok;
   assign poll_granted   = (state_q == POLL_RESP) && granted;
   assign first_word     = load && (state_q == PAYLOAD) && (widx_q == FIRST_PAYLOAD);
-  assign rec_pop        = load && (state_q == PAYLOAD) && !blk_stream_q && half_q;
+  assign rec_take       = load && gen_take;
+  assign rec_start      = rec_take && at_boundary;
   assign expose_granted = (state_q == EXPOSE_WAIT) && granted;
 
-  assign stg_pop_o      = rec_pop;
-  assign gap_pop_o      = rec_pop && stg_data_i.flags[cedar_pkg::FLAG_GAP];
+  assign rec_ready_o    = rec_take;
 
   state_e state_d;
 
@@ -311,7 +332,7 @@ module cedar_block_writer #(
           end else begin
             state_d = CHECK;
           end
-        end else if (stg_valid_i) begin
+        end else if (rec_valid_i) begin
           state_d = CHECK;
         end
       end
@@ -351,15 +372,11 @@ module cedar_block_writer #(
       end
       PAYLOAD: begin
         if (load) begin
-          if (blk_stream_q) begin
-            if (widx_q == LAST_WORD) begin
-              state_d = HEADER;
-            end
-          end else if (half_q) begin
-            if (rec_count_q == LAST_RECORD) begin
-              state_d = HEADER;
-            end
-          end else if (close_pad) begin
+          // The last payload word ends the payload: a stream word, a pad word, or the last
+          // word of a record (a record is taken only if it fits).
+          if (widx_q == LAST_WORD) begin
+            state_d = HEADER;
+          end else if (!blk_stream_q && close_pad) begin
             state_d = PAD;
           end
         end
@@ -396,7 +413,7 @@ module cedar_block_writer #(
       state_q      <= IDLE;
       blk_stream_q <= 1'b0;
       widx_q       <= '0;
-      half_q       <= 1'b0;
+      rec_left_q   <= '0;
       rec_count_q  <= '0;
       padded_q     <= 1'b0;
       slot_hi_q    <= '0;
@@ -413,7 +430,7 @@ module cedar_block_writer #(
       end
       if (block_init) begin
         widx_q      <= FIRST_PAYLOAD;
-        half_q      <= 1'b0;
+        rec_left_q  <= '0;
         rec_count_q <= '0;
         padded_q    <= 1'b0;
         slot_hi_q   <= slot_hi;
@@ -422,19 +439,19 @@ module cedar_block_writer #(
         // header after the last payload word).
         widx_q <= widx_q + WIDX_W'(1);
         if (state_q == PAYLOAD && !blk_stream_q) begin
-          if (half_q) begin
-            half_q      <= 1'b0;
-            rec_count_q <= rec_count_q + REC_CNT_W'(1);
-          end else if (close_pad) begin
+          if (!gen_take) begin
             padded_q <= 1'b1;
+          end else if (at_boundary) begin
+            rec_left_q  <= rec_len_i - LEN_W'(1);
+            rec_count_q <= rec_count_q + REC_CNT_W'(1);
           end else begin
-            half_q <= 1'b1;
+            rec_left_q <= rec_left_q - LEN_W'(1);
           end
         end
       end
       // The poll interval runs from the grant of one consumer-index read to the next.
       if (poll_granted) begin
-        poll_count_q <= CFG.poll_interval - 16'd1;
+        poll_count_q <= WCFG.poll_interval - 16'd1;
       end else if (poll_count_q != '0) begin
         poll_count_q <= poll_count_q - 16'd1;
       end
@@ -447,7 +464,7 @@ module cedar_block_writer #(
         prod_q      <= prod_next_q;
         prod_next_q <= prod_next_q + 32'd1;
       end
-      slot_free_q  <= (ring_used < 32'(CFG.ring_blocks));
+      slot_free_q  <= (ring_used < 32'(WCFG.ring_blocks));
       ring_stale_q <= exposed_q || (state_q == POLL_RESP && mem_rsp_i.rvalid);
     end
   end
@@ -455,23 +472,23 @@ module cedar_block_writer #(
   // ---------------------------------------------------------------------------------------
   // CRC and drop count
   // ---------------------------------------------------------------------------------------
-  // The popped gap count is registered and added in the next cycle, away from the grant and
-  // the gap FIFO's read multiplexer; the header needs the sum several cycles later.
-  logic                              gap_add_q;
-  logic [cedar_pkg::GAP_COUNT_W-1:0] gap_value_q;
-  logic [                      32:0] drop_sum;
-  assign drop_sum = {1'b0, drop_count_q} + 33'(gap_value_q);
+  // A record's drop count is registered as its first word is taken and added in the next
+  // cycle, away from the grant; the header needs the sum several cycles later.
+  logic             drop_add_q;
+  logic [GAP_W-1:0] drop_value_q;
+  logic [     32:0] drop_sum;
+  assign drop_sum = {1'b0, drop_count_q} + 33'(drop_value_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       crc_q        <= cedar_pkg::CRC_INIT;
       drop_count_q <= '0;
-      gap_add_q    <= 1'b0;
-      gap_value_q  <= '0;
+      drop_add_q   <= 1'b0;
+      drop_value_q <= '0;
     end else begin
-      gap_add_q <= gap_pop_o;
-      if (gap_pop_o) begin
-        gap_value_q <= gap_count_i;
+      drop_add_q <= rec_start;
+      if (rec_start) begin
+        drop_value_q <= rec_drops_i;
       end
       if (block_init) begin
         crc_q <= cedar_pkg::CRC_INIT;
@@ -481,7 +498,7 @@ module cedar_block_writer #(
       end
       if (block_init) begin
         drop_count_q <= '0;
-      end else if (gap_add_q) begin
+      end else if (drop_add_q) begin
         drop_count_q <= drop_sum[32] ? '1 : drop_sum[31:0];
       end
     end
@@ -490,33 +507,29 @@ module cedar_block_writer #(
   // ---------------------------------------------------------------------------------------
   // First-record timestamp, flush timeout and span limit
   // ---------------------------------------------------------------------------------------
-  // T_H = T_now - ((T_now[31:0] - ts_low) mod 2^32): the low half is ts_low itself and the
-  // high half is T_now's, less one when ts_low lies above T_now's low half (it wrapped).
-  // Computed over a few cycles after the first word; the header needs it a block later.
-  localparam logic [2:0] TH_READY = 3'd4;
-  logic [     2:0] th_stage_q;
-  logic [TS_W-1:0] tnow_q;
-  logic            borrow_q;
-  logic [    31:0] deadline_lo_q;
-  logic            deadline_carry_q;
-  logic [    15:0] deadline_hi_q;
-  logic            cmp_valid_q;
-  logic            cmp_hi_gt_q;
-  logic            cmp_hi_eq_q;
-  logic            cmp_lo_ge_q;
-  logic            tmo_armed_q;
-  logic [    31:0] tmo_left_q;
-  logic [    32:0] deadline_lo_sum;
+  // T_H is the first record's full timestamp (the source rebuilt it), or the current time for
+  // a stream block. The span deadline T_H + BLOCK_SPAN_LIMIT is added in two registered halves
+  // over the cycles after the first word; the header needs T_H a block later.
+  localparam logic [1:0] TH_READY = 2'd3;
+  logic [ 1:0] th_stage_q;
+  logic [31:0] deadline_lo_q;
+  logic        deadline_carry_q;
+  logic [15:0] deadline_hi_q;
+  logic        cmp_valid_q;
+  logic        cmp_hi_gt_q;
+  logic        cmp_hi_eq_q;
+  logic        cmp_lo_ge_q;
+  logic        tmo_armed_q;
+  logic [31:0] tmo_left_q;
+  logic [32:0] deadline_lo_sum;
 
   assign deadline_lo_sum = {1'b0, th_lo_q} + {1'b0, SPAN_LIMIT_LO};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       th_stage_q       <= '0;
-      tnow_q           <= '0;
       th_lo_q          <= '0;
       th_hi_q          <= '0;
-      borrow_q         <= 1'b0;
       deadline_lo_q    <= '0;
       deadline_carry_q <= 1'b0;
       deadline_hi_q    <= '0;
@@ -536,24 +549,20 @@ module cedar_block_writer #(
         tmo_armed_q <= 1'b0;
         tmo_hit_q   <= 1'b0;
       end else if (first_word) begin
-        th_stage_q  <= 3'd1;
-        tnow_q      <= timestamp_i;
-        th_lo_q     <= blk_stream_q ? timestamp_i[31:0] : stg_data_i.ts_low;
+        th_stage_q  <= 2'd1;
+        th_lo_q     <= blk_stream_q ? timestamp_i[31:0] : rec_ts_i[31:0];
+        th_hi_q     <= blk_stream_q ? timestamp_i[TS_W-1:32] : rec_ts_i[TS_W-1:32];
         // The flush timeout counts sample periods from the block's first record.
-        tmo_armed_q <= !blk_stream_q && (CFG.flush_timeout != '0);
-        tmo_left_q  <= CFG.flush_timeout;
+        tmo_armed_q <= !blk_stream_q && (WCFG.flush_timeout != '0);
+        tmo_left_q  <= WCFG.flush_timeout;
       end else begin
         if (th_stage_q != '0 && th_stage_q != TH_READY) begin
-          th_stage_q <= th_stage_q + 3'd1;
+          th_stage_q <= th_stage_q + 2'd1;
         end
-        if (th_stage_q == 3'd1) begin
-          borrow_q <= th_lo_q > tnow_q[31:0];
+        if (th_stage_q == 2'd1) begin
           {deadline_carry_q, deadline_lo_q} <= deadline_lo_sum;
         end
-        if (th_stage_q == 3'd2) begin
-          th_hi_q <= tnow_q[TS_W-1:32] - 16'(borrow_q);
-        end
-        if (th_stage_q == 3'd3) begin
+        if (th_stage_q == 2'd2) begin
           deadline_hi_q <= th_hi_q + SPAN_LIMIT_HI + 16'(deadline_carry_q);
         end
         // Span limit: T_now >= T_H + BLOCK_SPAN_LIMIT, compared in two registered halves.
@@ -591,9 +600,12 @@ module cedar_block_writer #(
   logic                     stream_load;
   logic                     stream_wrap;
 
-  assign stream_word = {stream_high_q, stream_low_q};
-  assign stream_load = load && (state_q == PAYLOAD) && blk_stream_q;
-  assign stream_wrap = stream_load && (stream_low_q == '1);
+  // The counter source exists only where the configuration builds stream mode.
+  logic                     stream_start;
+  assign stream_start = WCFG.stream_source && stream_start_i;
+  assign stream_word  = {stream_high_q, stream_low_q};
+  assign stream_load  = load && (state_q == PAYLOAD) && blk_stream_q;
+  assign stream_wrap  = stream_load && (stream_low_q == '1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -605,7 +617,7 @@ module cedar_block_writer #(
       stream_high_next_q <= STREAM_HIGH_W'(1);
       stream_wrap_q      <= 1'b0;
     end else begin
-      if (stream_start_i && !streaming_q) begin
+      if (stream_start && !streaming_q) begin
         streaming_q        <= 1'b1;
         stream_endless_q   <= (stream_blocks_i == '0);
         stream_left_q      <= stream_blocks_i;
@@ -635,13 +647,13 @@ module cedar_block_writer #(
   end
 
   logic flush_done;
-  assign flush_done = (state_q == IDLE) && flush_pend_q && !streaming_q && !stg_valid_i;
+  assign flush_done = (state_q == IDLE) && flush_pend_q && !streaming_q && !rec_valid_i;
 
   logic [7:0] irq_count_d;
   always_comb begin
     irq_count_d = irq_count_q;
     if (expose_granted) begin
-      irq_count_d = CFG.irq_pulse_cycles;
+      irq_count_d = WCFG.irq_pulse_cycles;
     end else if (irq_count_q != '0) begin
       irq_count_d = irq_count_q - 8'd1;
     end
@@ -684,6 +696,39 @@ module cedar_block_writer #(
   // ---------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------
+  // Shadow registers kept only for the checks: the previous cycle's request and handshake
+  // state, so that each key property also has a one-expression form.
+  logic              chk_wait_q;
+  logic              chk_we_q;
+  logic [ADDR_W-1:0] chk_addr_q;
+  logic [DATA_W-1:0] chk_wdata_q;
+  logic              chk_offer_held_q;
+  logic [DATA_W-1:0] chk_offer_word_q;
+  logic              chk_offer_first_q;
+  logic              chk_irq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_wait_q        <= 1'b0;
+      chk_we_q          <= 1'b0;
+      chk_addr_q        <= '0;
+      chk_wdata_q       <= '0;
+      chk_offer_held_q  <= 1'b0;
+      chk_offer_word_q  <= '0;
+      chk_offer_first_q <= 1'b0;
+      chk_irq_q         <= 1'b0;
+    end else begin
+      chk_wait_q        <= req_valid_q && !mem_rsp_i.gnt;
+      chk_we_q          <= req_we_q;
+      chk_addr_q        <= req_addr_q;
+      chk_wdata_q       <= req_wdata_q;
+      chk_offer_held_q  <= rec_valid_i && !rec_ready_o;
+      chk_offer_word_q  <= rec_word_i;
+      chk_offer_first_q <= rec_first_i;
+      chk_irq_q         <= block_irq_o;
+    end
+  end
+
   // The request is held, unchanged, until granted.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    req_valid_q && !mem_rsp_i.gnt |=>
@@ -695,38 +740,89 @@ module cedar_block_writer #(
       req_wdata_q
   ))
   else $error("cedar_block_writer: request changed before its grant");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stg_pop_o |-> stg_valid_i)
-  else $error("cedar_block_writer: staging popped while empty");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !chk_wait_q || (req_valid_q && req_we_q == chk_we_q &&
+                                   req_addr_q == chk_addr_q && req_wdata_q == chk_wdata_q))
+  else $error("cedar_block_writer: request changed before its grant");
+
+  // Word stream: a word is taken only when offered, only inside a record block's payload, the
+  // first word exactly at a record boundary, with a legal length; an offer is held until taken.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rec_ready_o || rec_valid_i)
+  else $error("cedar_block_writer: word taken while none offered");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !rec_ready_o || (state_q == PAYLOAD && !blk_stream_q))
+  else $error("cedar_block_writer: word taken outside a record block's payload");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(rec_valid_i && state_q == PAYLOAD && !blk_stream_q) ||
+                   rec_first_i == at_boundary)
+  else $error("cedar_block_writer: record boundary of the word stream out of step");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !rec_start || (rec_len_i != '0 && rec_len_i <= WCFG.max_record_words))
+  else $error("cedar_block_writer: record length outside 1..max_record_words");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !chk_offer_held_q ||
+                   (rec_valid_i && rec_word_i == chk_offer_word_q &&
+                    rec_first_i == chk_offer_first_q))
+  else $error("cedar_block_writer: offer withdrawn or changed before it was taken");
+  // A record is taken only if it fits, so the payload ends at a record boundary.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(rec_take && widx_q == LAST_WORD) ||
+                   (at_boundary ? rec_len_i == LEN_W'(1) : rec_left_q == LEN_W'(1)))
+  else $error("cedar_block_writer: record cut by the end of the block");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(state_q == PAD) || at_boundary)
+  else $error("cedar_block_writer: padding inside a record");
+
   // The only read is the consumer index, one at a time.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   req_valid_q && !req_we_q |-> req_addr_q == CONSUMER_ADDR &&
-                   state_q == POLL_RESP)
+                   !(req_valid_q && !req_we_q) ||
+                   (req_addr_q == CONSUMER_ADDR && state_q == POLL_RESP))
   else $error("cedar_block_writer: unexpected read");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   mem_rsp_i.rvalid |-> state_q == POLL_RESP && !req_valid_q)
+                   !mem_rsp_i.rvalid || (state_q == POLL_RESP && !req_valid_q))
   else $error("cedar_block_writer: read data without a read outstanding");
+
+  // Exposure and interrupt: the exposure pulse follows the granted producer-index write, and
+  // the interrupt rises only with it.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !expose_granted || (req_expose_q && req_we_q && req_addr_q == PRODUCER_ADDR))
+  else $error("cedar_block_writer: exposure without a granted producer write");
   assert property (@(posedge clk_i) disable iff (!rst_ni) block_exposed_o |-> $past(expose_granted))
   else $error("cedar_block_writer: block exposed without a granted producer write");
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(block_irq_o) |-> block_exposed_o)
   else $error("cedar_block_writer: block interrupt without an exposure");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_done_o |-> state_q != PAYLOAD)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(block_irq_o && !chk_irq_q) || block_exposed_o)
+  else $error("cedar_block_writer: block interrupt without an exposure");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !flush_done_o || state_q != PAYLOAD)
   else $error("cedar_block_writer: flush done with a block open");
   // The prepared high part of the stream counter is ready at every wrap of the low nibble.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   stream_wrap |-> !stream_wrap_q && stream_high_next_q == stream_high_q +
-                   STREAM_HIGH_W'(1))
+                   !stream_wrap ||
+                   (!stream_wrap_q && stream_high_next_q == stream_high_q + STREAM_HIGH_W'(1)))
   else $error("cedar_block_writer: stream counter increment not prepared");
-  // The registered gap count is added before the next block is opened.
-  assert property (@(posedge clk_i) disable iff (!rst_ni) block_init |-> !gap_add_q)
-  else $error("cedar_block_writer: gap count still pending at a block start");
-  // A block opens only on a fresh ring check.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) WCFG.stream_source || !streaming_q)
+  else $error("cedar_block_writer: streaming without a stream source");
+  // The registered drop count is added before the next block is opened.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !block_init || !drop_add_q)
+  else $error("cedar_block_writer: drop count still pending at a block start");
+
+  // A block opens only on a free slot, judged on a fresh ring check.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   block_init |-> slot_free_q == (prod_q - cons_q < 32'(CFG.ring_blocks)))
+                   !block_init || (prod_q - cons_q < 32'(WCFG.ring_blocks)))
+  else $error("cedar_block_writer: block opened on a slot that is not free");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !block_init || slot_free_q == (prod_q - cons_q < 32'(WCFG.ring_blocks)))
   else $error("cedar_block_writer: block opened on a stale ring check");
-  // No empty event block is ever opened.
+  // No empty record block is ever opened or padded.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   state_q == PAD |-> blk_stream_q == 1'b0 && rec_count_q != '0)
+                   !(state_q == PAD) || (!blk_stream_q && rec_count_q != '0))
   else $error("cedar_block_writer: padding an empty or stream block");
+  // Every block write lies inside the slot of the block being written, block P in slot
+  // P mod ring_blocks; the producer index steps only after the exposure.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(req_valid_q && req_we_q && !req_expose_q) ||
+                   req_addr_q[ADDR_W-1:WIDX_W] == RING_HI + (prod_q[SLOT_HI_W-1:0] & RING_MASK))
+  else $error("cedar_block_writer: block write outside the current ring slot");
 
   // Words of the block granted so far, kept only for these checks: the header (8 words)
   // follows the 1016 payload words, and the producer write follows all 1024.
@@ -753,21 +849,24 @@ module cedar_block_writer #(
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   granted && req_payload_q |-> 32'(chk_payload_q) < cedar_pkg::PAYLOAD_WORDS &&
-                   chk_header_q == '0)
+                   !(granted && req_payload_q) ||
+                   (32'(chk_payload_q) < cedar_pkg::PAYLOAD_WORDS && chk_header_q == '0))
   else $error("cedar_block_writer: payload word beyond the block or after the header");
+  // Header words only after the last payload word was granted.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   chk_header_grant |-> 32'(chk_payload_q) == cedar_pkg::PAYLOAD_WORDS &&
-                   32'(chk_header_q) < cedar_pkg::HEADER_WORDS)
+                   !chk_header_grant ||
+                   (32'(chk_payload_q) == cedar_pkg::PAYLOAD_WORDS &&
+                    32'(chk_header_q) < cedar_pkg::HEADER_WORDS))
   else $error("cedar_block_writer: header word before the payload or written twice");
+  // The producer index is written only after every payload and header word was granted.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   req_valid_q && req_expose_q |->
-                   32'(chk_payload_q) == cedar_pkg::PAYLOAD_WORDS &&
-                   32'(chk_header_q) == cedar_pkg::HEADER_WORDS)
+                   !(req_valid_q && req_expose_q) ||
+                   (32'(chk_payload_q) == cedar_pkg::PAYLOAD_WORDS &&
+                    32'(chk_header_q) == cedar_pkg::HEADER_WORDS))
   else $error("cedar_block_writer: producer index written before the whole block was granted");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   req_valid_q && req_expose_q |-> req_addr_q == PRODUCER_ADDR &&
-                   req_wdata_q == prod_q + 32'd1)
+                   !(req_valid_q && req_expose_q) ||
+                   (req_addr_q == PRODUCER_ADDR && req_wdata_q == prod_q + 32'd1))
   else $error("cedar_block_writer: producer write with a wrong address or index");
 
 endmodule

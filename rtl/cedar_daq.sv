@@ -184,6 +184,17 @@ module cedar_daq #(
   req_t                                              port_req;
   rsp_t                                              port_rsp;
 
+  // Feed and writer: the merge's drops pass through the feed, which adds its own.
+  logic    [                                    2:0] merge_drops;
+  logic                                              rec_valid;
+  logic    [                         MEM_DATA_W-1:0] rec_word;
+  logic                                              rec_first;
+  logic    [                          REC_LEN_W-1:0] rec_len;
+  logic    [                               TS_W-1:0] rec_ts;
+  logic    [                        GAP_COUNT_W-1:0] rec_drops;
+  logic                                              rec_ready;
+  logic                                              wr_flush_req;
+
   // Datapaths run in step: datapath 0's output slot stands for all of them.
   cedar_record_merge #(
       .CFG(CFG)
@@ -200,7 +211,7 @@ module cedar_daq #(
       .gap_pop_i     (gap_pop),
       .gap_count_o   (gap_count),
       .gap_empty_o   (gap_empty),
-      .drop_inc_o    (drop_inc),
+      .drop_inc_o    (merge_drops),
       .empty_o       (merge_empty)
   );
 
@@ -219,23 +230,49 @@ module cedar_daq #(
       .rd_pop_i  (stg_pop)
   );
 
+  // The feed checks each record's age, rebuilds its full timestamp and holds the flush until
+  // staging and the feed are empty.
+  cedar_record_feed u_feed (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .stg_valid_i     (stg_rd_valid),
+      .stg_data_i      (stg_rd_data),
+      .stg_pop_o       (stg_pop),
+      .gap_pop_o       (gap_pop),
+      .gap_count_i     (gap_count),
+      .timestamp_i     (timestamp),
+      .merge_drop_inc_i(merge_drops),
+      .drop_inc_o      (drop_inc),
+      .flush_req_i     (flush_req),
+      .flush_req_o     (wr_flush_req),
+      .rec_valid_o     (rec_valid),
+      .rec_word_o      (rec_word),
+      .rec_first_o     (rec_first),
+      .rec_len_o       (rec_len),
+      .rec_ts_o        (rec_ts),
+      .rec_drops_o     (rec_drops),
+      .rec_ready_i     (rec_ready)
+  );
+
   cedar_block_writer #(
-      .CFG  (CFG),
+      .WCFG (daq_writer_cfg(CFG)),
       .req_t(req_t),
       .rsp_t(rsp_t)
   ) u_writer (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
-      .stg_valid_i    (stg_rd_valid),
-      .stg_data_i     (stg_rd_data),
-      .stg_pop_o      (stg_pop),
-      .gap_pop_o      (gap_pop),
-      .gap_count_i    (gap_count),
+      .rec_valid_i    (rec_valid),
+      .rec_word_i     (rec_word),
+      .rec_first_i    (rec_first),
+      .rec_len_i      (rec_len),
+      .rec_ts_i       (rec_ts),
+      .rec_drops_i    (rec_drops),
+      .rec_ready_o    (rec_ready),
       .timestamp_i    (timestamp),
       .strobe_i       (strobe),
       .stream_start_i (stream_start),
       .stream_blocks_i(stream_blocks),
-      .flush_req_i    (flush_req),
+      .flush_req_i    (wr_flush_req),
       .flush_done_o   (flush_done),
       .streaming_o    (streaming),
       .ring_full_o    (ring_full),

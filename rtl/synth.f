@@ -11,6 +11,7 @@ rtl/cedar_peak_detect.sv
 rtl/cedar_channel_dp.sv
 rtl/cedar_record_merge.sv
 rtl/cedar_staging_fifo.sv
+rtl/cedar_record_feed.sv
 rtl/cedar_block_writer.sv
 rtl/cedar_mem_arbiter.sv
 rtl/cedar_spi_master.sv

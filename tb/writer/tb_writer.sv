@@ -35,6 +35,15 @@ module tb_writer;
   logic gap_pop;
   logic [GAP_COUNT_W-1:0] gap_count;
   logic gap_empty;
+  logic [2:0] merge_drop_inc;
+  logic rec_valid;
+  logic [MEM_DATA_W-1:0] rec_word;
+  logic rec_first;
+  logic [REC_LEN_W-1:0] rec_len;
+  timestamp_t rec_ts;
+  logic [GAP_COUNT_W-1:0] rec_drops;
+  logic rec_ready;
+  logic wr_flush_req;
 
   cedar_record_merge #(
       .CFG(CFG)
@@ -51,7 +60,7 @@ module tb_writer;
       .gap_pop_i     (gap_pop),
       .gap_count_o   (gap_count),
       .gap_empty_o   (gap_empty),
-      .drop_inc_o    (wif.drop_inc),
+      .drop_inc_o    (merge_drop_inc),
       .empty_o       (wif.merge_empty)
   );
 
@@ -70,23 +79,47 @@ module tb_writer;
       .rd_pop_i  (stg_pop)
   );
 
+  cedar_record_feed u_feed (
+      .clk_i           (clk),
+      .rst_ni          (wif.rst_n),
+      .stg_valid_i     (stg_rd_valid),
+      .stg_data_i      (stg_rd_data),
+      .stg_pop_o       (stg_pop),
+      .gap_pop_o       (gap_pop),
+      .gap_count_i     (gap_count),
+      .timestamp_i     (wif.timestamp),
+      .merge_drop_inc_i(merge_drop_inc),
+      .drop_inc_o      (wif.drop_inc),
+      .flush_req_i     (wif.flush_req),
+      .flush_req_o     (wr_flush_req),
+      .rec_valid_o     (rec_valid),
+      .rec_word_o      (rec_word),
+      .rec_first_o     (rec_first),
+      .rec_len_o       (rec_len),
+      .rec_ts_o        (rec_ts),
+      .rec_drops_o     (rec_drops),
+      .rec_ready_i     (rec_ready)
+  );
+
   cedar_block_writer #(
-      .CFG  (CFG),
+      .WCFG (daq_writer_cfg(CFG)),
       .req_t(mem_req_t),
       .rsp_t(mem_rsp_t)
   ) u_writer (
       .clk_i          (clk),
       .rst_ni         (wif.rst_n),
-      .stg_valid_i    (stg_rd_valid),
-      .stg_data_i     (stg_rd_data),
-      .stg_pop_o      (stg_pop),
-      .gap_pop_o      (gap_pop),
-      .gap_count_i    (gap_count),
+      .rec_valid_i    (rec_valid),
+      .rec_word_i     (rec_word),
+      .rec_first_i    (rec_first),
+      .rec_len_i      (rec_len),
+      .rec_ts_i       (rec_ts),
+      .rec_drops_i    (rec_drops),
+      .rec_ready_o    (rec_ready),
       .timestamp_i    (wif.timestamp),
       .strobe_i       (wif.strobe),
       .stream_start_i (wif.stream_start),
       .stream_blocks_i(wif.stream_blocks),
-      .flush_req_i    (wif.flush_req),
+      .flush_req_i    (wr_flush_req),
       .flush_done_o   (wif.flush_done),
       .streaming_o    (wif.streaming),
       .ring_full_o    (wif.ring_full),

@@ -4,6 +4,7 @@ rtl/cedar_ram_1r1w.sv
 rtl/sim/fakeregfile_128x64.sv
 rtl/cedar_record_merge.sv
 rtl/cedar_staging_fifo.sv
+rtl/cedar_record_feed.sv
 rtl/cedar_block_writer.sv
 rtl/cedar_mem_arbiter.sv
 +incdir+tb/common

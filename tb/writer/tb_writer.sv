@@ -152,6 +152,10 @@ module tb_writer;
   assign cmd_if.rvalid = master_rsp[ARB_CMD].rvalid;
   assign cmd_if.rdata = master_rsp[ARB_CMD].rdata;
 
+  // What the bench attributes drops by: the merge's own drops, and the feed's staging pops.
+  assign wif.merge_drop_inc = merge_drop_inc;
+  assign wif.stg_pop = stg_pop;
+
   // The writer's request as it leaves the writer, before arbitration.
   assign wif.wr_request = master_req[ARB_WRITER];
   assign wif.wr_gnt = master_rsp[ARB_WRITER].gnt;

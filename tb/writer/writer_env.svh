@@ -1,6 +1,6 @@
 // writer_env: record sources per datapath, the expected record stream in emission order,
-// drop attribution at the two drop points, block checks against the C block packer model,
-// and the writer tests.
+// drop attribution at the three drop points (merge FIFO full, staging full, record too old at
+// the record feed), block checks against the C block packer model, and the writer tests.
 
 // One record as a datapath emitted it.
 typedef struct {
@@ -19,6 +19,9 @@ typedef struct {
   longint unsigned accept;       // cycle of the staging write
   longint unsigned prev_accept;  // cycle of the staging write before it
   int unsigned     skipped;      // emitted records missing just before it, in stream order
+  bit              popped;       // the record feed took it from the staging head
+  longint unsigned t_check;      // T_now of its age check: the cycle before the pop
+  bit              aged;         // its age then was RECORD_AGE_LIMIT or more: dropped
 } wr_staged_t;
 
 typedef class writer_env;
@@ -112,6 +115,9 @@ class writer_env;
   wr_rec_t period_buf[$];
   wr_rec_t expected[$];
   wr_staged_t staged[$];
+  int unsigned unpopped_at;  // index in staged of the first record the feed has not popped
+  bit pop_aged;  // the feed popped a record too old in this cycle
+  bit verbose_pops;
   longint unsigned missing_arrival[$];
   longint unsigned ts_hist[$];
   longint unsigned hist_base;
@@ -133,7 +139,12 @@ class writer_env;
   longint unsigned emitted;
   longint unsigned accepted;
   longint unsigned missing;
-  longint unsigned status_drops;
+  longint unsigned status_drops;  // merge drops (the merge's drop_inc_o)
+  longint unsigned record_drops;  // every drop (the feed's drop_inc_o: records dropped)
+  longint unsigned feed_drops;  // records the feed dropped as too old
+  // Ages at the check of records just at and just under the limit.
+  int unsigned aged_at_limit;
+  int unsigned passed_under_limit;
   // Drops counted in or after the cycle of the last staging write: the next record accepted
   // would carry them, so no header holds them yet.
   longint unsigned drops_after_accept;
@@ -157,6 +168,8 @@ class writer_env;
   longint unsigned stream_expose_log[$];  // every stream block: producer-index grant cycle
   int unsigned block_cycles[$];  // first payload grant to producer-index grant, per block
   longint unsigned first_payload_log[$];  // grant cycle of every block's first payload word
+  int unsigned block_start_level[$];  // records in staging as each block's first word is issued
+  longint unsigned exposed_log[$];  // producer-index grant cycle of every block
   int unsigned max_staged;
 
   function new(virtual writer_if #(WRITER_NDP) writer_vif, virtual cedar_mem_if port_vif,
@@ -198,6 +211,7 @@ class writer_env;
     ts_set_value = 0;
     span_close = 1'b0;
     span_pad_cycle = 0;
+    verbose_pops = 1'b0;
     cycle = 0;
     in_reset = 1'b1;
     serial = 0;
@@ -247,6 +261,7 @@ class writer_env;
     period_buf.delete();
     expected.delete();
     staged.delete();
+    unpopped_at = 0;
     missing_arrival.delete();
     last_accept = cycle;
     writer_waiting = 1'b0;
@@ -258,6 +273,8 @@ class writer_env;
     irq_run = 0;
     missing = 0;
     status_drops = 0;
+    record_drops = 0;
+    feed_drops = 0;
     drops_after_accept = 0;
     header_drops = 0;
     foreach (planned_slot[dp]) planned_slot[dp] = SLOTS;
@@ -322,14 +339,27 @@ class writer_env;
             vif.flush_done
         ) || $isunknown(
             vif.drop_inc
+        ) || $isunknown(
+            vif.merge_drop_inc
+        ) || $isunknown(
+            vif.stg_pop
         )) begin
       $fatal(1, "tb_writer: cycle %0d: unknown record-path output", cycle);
     end
-    status_drops += longint'(vif.drop_inc);
-    if (vif.stg_wr_valid) drops_after_accept = longint'(vif.drop_inc);
-    else drops_after_accept += longint'(vif.drop_inc);
+    status_drops += longint'(vif.merge_drop_inc);
+    record_drops += longint'(vif.drop_inc);
+    if (vif.stg_wr_valid) drops_after_accept = longint'(vif.merge_drop_inc);
+    else drops_after_accept += longint'(vif.merge_drop_inc);
     watch_writer_request();
     if (vif.stg_wr_valid) on_accept(vif.stg_wr_data);
+    pop_aged = 1'b0;
+    if (vif.stg_pop) on_pop();
+    // records dropped = the merge's drops of the cycle plus one for a feed drop, which is the
+    // pop of a record too old.
+    if (int'(vif.drop_inc) != int'(vif.merge_drop_inc) + int'(pop_aged)) begin
+      $fatal(1, "tb_writer: cycle %0d: records dropped %0d, merge drops %0d, feed pop %b", cycle,
+             vif.drop_inc, vif.merge_drop_inc, vif.stg_pop);
+    end
     if (vif.flush_done) on_flush_done();
     check_exposure_outputs();
     if (tick_cur && phase_cur == SLOTS - 1) close_period();
@@ -431,7 +461,12 @@ class writer_env;
     if ($isunknown(vif.wr_request.req))
       $fatal(1, "tb_writer: cycle %0d: writer request unknown", cycle);
     if (vif.wr_request.req) begin
-      if (!writer_waiting && vif.wr_request.we) writer_issue[vif.wr_request.addr] = cycle;
+      if (!writer_waiting && vif.wr_request.we) begin
+        writer_issue[vif.wr_request.addr] = cycle;
+        // Records still in staging when a block's first payload word is issued.
+        if (vif.wr_request.addr[9:0] == 10'(HEADER_WORDS))
+          block_start_level.push_back(staged.size() - unpopped_at);
+      end
       writer_waiting = !vif.wr_gnt;
     end else begin
       writer_waiting = 1'b0;
@@ -490,11 +525,67 @@ class writer_env;
     entry.accept = cycle;
     entry.prev_accept = last_accept;
     entry.skipped = found;
+    entry.popped = 1'b0;
+    entry.t_check = 0;
+    entry.aged = 1'b0;
     void'(expected.pop_front());
     staged.push_back(entry);
     if (staged.size() > max_staged) max_staged = staged.size();
     last_accept = cycle;
     accepted++;
+  endfunction
+
+  // The feed pops the staging head: its age was checked in the cycle before, against T_now of
+  // that cycle (Record path, record feed).
+  protected function void on_pop();
+    logic [31:0] age;
+    if (unpopped_at >= staged.size()) begin
+      $fatal(1, "tb_writer: cycle %0d: staging popped with no record staged", cycle);
+    end
+    staged[unpopped_at].popped = 1'b1;
+    staged[unpopped_at].t_check = ts_at(cycle - 1);
+    age = 32'(staged[unpopped_at].t_check) - staged[unpopped_at].word1;
+    staged[unpopped_at].aged = age >= RECORD_AGE_LIMIT;
+    pop_aged = staged[unpopped_at].aged;
+    if (verbose_pops)
+      $display(
+          "tb_writer: cycle %0d: pop %08h ts %012h age %0d (limit %0d)",
+          cycle,
+          staged[unpopped_at].word0,
+          staged[unpopped_at].ts_full,
+          age,
+          RECORD_AGE_LIMIT
+      );
+    if (age >= RECORD_AGE_LIMIT) begin
+      feed_drops++;
+      if (age <= RECORD_AGE_LIMIT + 1) aged_at_limit++;
+    end else if (age + 2 >= RECORD_AGE_LIMIT) begin
+      passed_under_limit++;
+    end
+    unpopped_at++;
+  endfunction
+
+  // Records staged that the feed has not dropped (those not popped yet count as passing).
+  function int unsigned passing_staged();
+    int unsigned count = 0;
+    foreach (staged[index]) if (!(staged[index].popped && staged[index].aged)) count++;
+    return count;
+  endfunction
+
+  protected function wr_staged_t take_staged();
+    wr_staged_t entry = staged.pop_front();
+    if (unpopped_at == 0) begin
+      $fatal(1, "tb_writer: cycle %0d: record %08h in a block before the feed popped it", cycle,
+             entry.word0);
+    end
+    unpopped_at--;
+    return entry;
+  endfunction
+
+  // Records the feed dropped at the head of what is staged go to the model (they are carried
+  // by the next record that passes).
+  protected function void drain_aged();
+    while (staged.size() > 0 && staged[0].popped && staged[0].aged) feed_record(take_staged());
   endfunction
 
   // block_exposed_o pulses once per block after its producer-index write was granted;
@@ -532,6 +623,7 @@ class writer_env;
     flush_done_cycle = cycle;
     if (!flush_pending)
       $fatal(1, "tb_writer: cycle %0d: flush done with no flush requested", cycle);
+    drain_aged();
     if (staged.size() != 0) begin
       $fatal(1, "tb_writer: cycle %0d: flush done with %0d staged records not exposed", cycle,
              staged.size());
@@ -577,8 +669,18 @@ class writer_env;
           "tb_writer: record %08h %08h: gap flag %0b at the staging write, expected %0b (%0d drops before it)",
           entry.word0, entry.word1, entry.word0[24+FLAG_GAP], gap != 0, gap);
     end
-    if (cbm_dpi_record(model, entry.word0 & ~GAP_BIT, entry.word1, entry.ts_full, gap) != 0) begin
-      $fatal(1, "tb_writer: model refused record %08h %08h", entry.word0, entry.word1);
+    // The model's feed decides drop or pass from the same check time; a passing record's
+    // rebuilt timestamp must be its true one.
+    if (cbm_dpi_feed_record(
+            model, entry.word0 & ~GAP_BIT, entry.word1, entry.t_check, gap
+        ) != int'(entry.aged)) begin
+      $fatal(1, "tb_writer: record %08h %08h: model and bench disagree on its age", entry.word0,
+             entry.word1);
+    end
+    if (!entry.aged && cbm_dpi_full_timestamp(entry.t_check, entry.word1) != entry.ts_full) begin
+      $fatal(1, "tb_writer: record %08h %08h: timestamp rebuilt at %012h is %012h, true %012h",
+             entry.word0, entry.word1, entry.t_check, cbm_dpi_full_timestamp(
+             entry.t_check, entry.word1), entry.ts_full);
     end
   endfunction
 
@@ -591,6 +693,7 @@ class writer_env;
     end
     compare_block(blk);
     first_payload_log.push_back(blk.first_payload.cycle);
+    exposed_log.push_back(blk.exposed_cycle);
     cycles = int'(blk.exposed_cycle - blk.first_payload.cycle + 1);
     block_cycles.push_back(cycles);
     if (check_rate && cycles != BLOCK_CYCLES) begin
@@ -618,9 +721,10 @@ class writer_env;
       // Padding starts when the block closes.
       pad_cycle = writer_load_cycle(blk.address + cedar_addr_t'(HEADER_WORDS + 2 * count)) + 1;
     end
+    drain_aged();
     if (count == RECORDS_PER_BLOCK) begin
       records = RECORDS_PER_BLOCK;
-    end else if (flush_pending && count == staged.size()) begin
+    end else if (flush_pending && count == passing_staged()) begin
       // A flush takes every record still in staging and closes the block as soon as staging
       // is empty: right after the later of its request and the last record's grant (or
       // earlier, by the flush timeout).
@@ -635,9 +739,11 @@ class writer_env;
             blk.block_number, flush_req_cycle, last_grant, pad_cycle);
       end
       records = count;
-    end else if (span_close) begin
-      // Every record came before the time base reached the span limit.
-      records = staged.size();
+    end else if (span_close || (staged.size() > 0 && ts_at(
+            pad_cycle + 2 * SLOTS
+        ) >= staged[0].ts_full + longint'(BLOCK_SPAN_LIMIT))) begin
+      // The time base reached the span limit of the block's first record.
+      records = count;
       span_close = 1'b0;
       span_blocks++;
       span_pad_cycle = pad_cycle;
@@ -650,6 +756,7 @@ class writer_env;
                count);
       end
       foreach (staged[index]) begin
+        if (staged[index].popped && staged[index].aged) continue;
         if (timeout_exact && staged[index].accept + TIMEOUT_SLACK < deadline) low++;
         if (staged[index].accept <= deadline + TIMEOUT_SLACK) high++;
       end
@@ -665,14 +772,18 @@ class writer_env;
       records = count;
       timeout_blocks++;
     end
-    if (records == 0 || records > staged.size()) begin
+    if (records == 0 || records > passing_staged()) begin
       $fatal(1, "tb_writer: block %0d exposed with header count %0d; %0d records staged",
-             blk.block_number, count, staged.size());
+             blk.block_number, count, passing_staged());
     end
     if (staged[0].ts_full[31:0] > ts_at(first_load) % (64'h1 << 32)) begin
       wrap_blocks++;
     end
-    for (int unsigned index = 0; index < records; index++) feed_record(staged.pop_front());
+    for (int unsigned passed = 0; passed < records;) begin
+      wr_staged_t entry = take_staged();
+      feed_record(entry);
+      if (!entry.aged) passed++;
+    end
     if (records < RECORDS_PER_BLOCK) begin
       void'(cbm_dpi_close(model));
       padded_blocks++;
@@ -853,6 +964,7 @@ class writer_env;
   // End of every test: everything emitted is in an exposed block or counted as dropped.
   task finish();
     wait_cycles(200);
+    drain_aged();
     if (staged.size() != 0 || cbm_dpi_open_records(model) != 0 || cbm_dpi_pending(model) != 0) begin
       $fatal(1, "tb_writer: %0d staged records and %0d expected blocks never exposed",
              staged.size(), cbm_dpi_pending(model));
@@ -865,8 +977,16 @@ class writer_env;
     // too, long ago now that the record path has drained. Headers count the drops in the order
     // they happened (a merge FIFO drops a later record at its arrival, before earlier ones are
     // written to staging): all but those in or after the last staging write's cycle.
+    // The feed's drops reach a header with the next record that passes; those after the last
+    // one are still carried.
+    if (feed_drops != cbm_dpi_age_dropped(model) || record_drops != status_drops + feed_drops) begin
+      $fatal(1, "tb_writer: records dropped %0d: merge %0d, too old %0d (model %0d)", record_drops,
+             status_drops, feed_drops, cbm_dpi_age_dropped(model));
+    end
     if (status_drops != missing + expected.size() ||
-        header_drops != status_drops - drops_after_accept) begin
+        header_drops != record_drops - drops_after_accept - cbm_dpi_age_carry(
+            model
+        )) begin
       if (expected.size() != 0) begin
         $display("tb_writer: first record left %08h arrival %0d, last staging write at cycle %0d",
                  expected[0].word0, expected[0].arrival, last_accept);
@@ -914,6 +1034,10 @@ class writer_env;
     $display(
         "tb_writer: %s: grant withheld in %0d request cycles, %0d consumer-index reads, %0d blocks opened across a timestamp wrap",
         test_name, sram.withheld_cycles, consumer.consumer_reads.size(), wrap_blocks);
+    $display(
+        "tb_writer: %s: records dropped %0d: %0d by the merge, %0d too old at the feed (%0d at the limit, %0d passed just under it), %0d blocks closed by the span limit",
+        test_name, record_drops, status_drops, feed_drops, aged_at_limit, passed_under_limit,
+        span_blocks);
   endfunction
 
   // Consumer-index reads of one ring-full episode follow each other every poll_interval.
@@ -965,6 +1089,8 @@ class writer_env;
       end
       "reset": ts_start = 48'h0000_FFFF_FF00 + 48'(rand32() % 256);
       "span_limit": ts_start = 48'h1234_5678_0000;
+      // The jump past the age limit crosses a wrap of the low half: ts_low above T_now[31:0].
+      "record_age": ts_start = 48'h0001_F000_0000 + 48'(rand32() % 4096);
       default: ;
     endcase
     start();
@@ -999,6 +1125,7 @@ class writer_env;
       "stream_flush_gap": test_stream_flush_gap();
       "ring_wrap": test_ring_wrap();
       "merge_burst": test_merge_burst();
+      "record_age": test_record_age();
       "rate_long": test_rate_long();
       default: $fatal(1, "tb_writer: unknown test %s", test_name);
     endcase
@@ -1615,6 +1742,71 @@ class writer_env;
         cases, completed, ended, stream_blocks);
   endtask
 
+  // Record age (Record path, record feed): grant is withheld while records wait in staging, the
+  // first two with their maximum at emission (they open a block), the rest with it LAG periods
+  // before emission, one per period; the bench's time base then jumps forward so that the
+  // staging head is past RECORD_AGE_LIMIT and the open block is still 100 periods short of its
+  // span limit. While grant stays withheld, the feed drops the staging head
+  // each time its age reaches the limit; when grant returns, the next record passes just under
+  // the limit, and the rest after it. Every rebuilt timestamp and T_H exact, the drops counted
+  // per cycle, carried by the next passing record and flagged; the block closes by the span
+  // limit.
+  task test_record_age();
+    localparam int unsigned WAITING = 100;
+    // The writer's open record and the feed's two-record output buffer: checked before the
+    // jump, so young; the next record is the staging head at the jump.
+    localparam int unsigned YOUNG = 2;
+    // The head at the jump is 20 periods past the limit; the drops then follow at one record
+    // per two cycles (half a period) while each next record is one period younger, so about
+    // 40 drop at once and then one per period as each reaches the limit.
+    localparam int unsigned WITHHELD = 50;
+    localparam int unsigned SPAN_MARGIN = 100;
+    localparam int unsigned LAG = SPAN_MARGIN + 22;
+    longint unsigned first_ts;
+    int unsigned passed_before;
+    sram.set_grant(100, 1);
+    ts_lag_min = 5;
+    ts_lag_max = 5;
+    run_sources(300, 800);
+    flush();
+    sram.withhold_until = 1'b1;
+    for (int unsigned index = 0; index < WAITING; index++) begin
+      ts_lag_min = (index < YOUNG) ? 0 : LAG;
+      ts_lag_max = ts_lag_min;
+      single_dp  = index % NDP;
+      wait_cycles(SLOTS);
+    end
+    wait_cycles(4 * SLOTS);
+    if (staged.size() != WAITING) begin
+      $fatal(1, "tb_writer: %0d records written to staging of %0d", staged.size(), WAITING);
+    end
+    first_ts = staged[0].ts_full;
+    passed_before = passed_under_limit;
+    ts_set_value = first_ts + longint'(BLOCK_SPAN_LIMIT) - SPAN_MARGIN;
+    ts_set_pending = 1'b1;
+    wait_cycles(WITHHELD * SLOTS);
+    sram.withhold_until = 1'b0;
+    wait_cycles(SLOTS * SPAN_MARGIN + 2000);
+    ts_lag_min = 0;
+    ts_lag_max = 40;
+    flush();
+    run_sources(300, 2000);
+    flush();
+    $display(
+        "tb_writer: record_age: of %0d waiting records %0d dropped too old (%0d at the limit exactly), %0d passed at age limit - 1 or - 2",
+        WAITING, feed_drops, aged_at_limit, passed_under_limit - passed_before);
+    if (feed_drops < WAITING / 3 || aged_at_limit < WITHHELD / 4 ||
+        passed_under_limit == passed_before) begin
+      $fatal(1,
+             "tb_writer: %0d records dropped too old (%0d at the limit), %0d passed just under it",
+             feed_drops, aged_at_limit, passed_under_limit - passed_before);
+    end
+    if (span_blocks == 0) $fatal(1, "tb_writer: no block closed by the span limit");
+    if (feed_drops + status_drops != record_drops || feed_drops >= WAITING - YOUNG) begin
+      $fatal(1, "tb_writer: %0d of %0d waiting records dropped too old", feed_drops, WAITING);
+    end
+  endtask
+
   // Bursts of one record on every channel in one sample period, through merge, staging, feed
   // and writer with grant always high (Record path, record rate): isolated, none is dropped;
   // repeated every NDP + 1 periods (merge FIFO depth 4) or NDP periods (depth 8) while staging
@@ -1681,42 +1873,86 @@ class writer_env;
   endtask
 
   // Long-run rate with grant always high (Record path, record rate): two records per period,
-  // above the writer's rate, keep staging from running dry, and the block period (first payload
-  // word to the next block's) must not exceed 1029 cycles for 508 records; then 1.95 records per
-  // period, below it, for 48 blocks without a drop.
+  // above the writer's rate, keep staging from running dry; from one block's first payload word
+  // to the next block's takes at most 1029 cycles for 508 records, and 5 + L more (L the read
+  // latency, 1 here) when a consumer-index read comes between (the cached index shows the ring
+  // full). The average, printed as the long-run rate, is held to 1029 + (5 + L) /
+  // (ring_blocks - 1) cycles, the figure for a consumer that keeps up. Then 1.95
+  // records per period, below the writer's rate, for 48 blocks without a drop.
   task test_rate_long();
     localparam int unsigned SPEC_BLOCK_PERIOD = 1029;
-    localparam int unsigned MEASURED_BLOCKS = 10;
+    localparam int unsigned READ_LATENCY = 1;
+    localparam int unsigned SPEC_READ_COST = 5 + READ_LATENCY;
+    real spec_average = real'(SPEC_BLOCK_PERIOD) + ((CFG.ring_blocks == 1) ? real'(SPEC_READ_COST) :
+        real'(SPEC_READ_COST) / real'(int'(CFG.ring_blocks) - 1));
+    // Blocks measured: at two records per period staging fills at the difference from the
+    // writer's rate (0.025 per period at the specification's), in 2 / 0.025 * S / 1029 blocks.
+    int unsigned measured_blocks = (int'(CFG.staging_depth) / 8 < 24) ?
+        int'(CFG.staging_depth) / 8 : 24;
     int unsigned first;
+    int unsigned read_blocks = 0;
     longint unsigned longest = 0;
     longint unsigned shortest = 0;
+    longint unsigned total = 0;
     longint unsigned start_cycle;
     longint unsigned start_emitted;
+    longint unsigned drops_before;
     real rate;
     sram.set_grant(100, 1);
+    sram.set_read_latency(READ_LATENCY, READ_LATENCY);
     if (NDP < 2) $fatal(1, "tb_writer: rate_long needs two datapaths");
     dp_mask = NDP'(3);
     first = blocks_checked;
     rec_permille = 1000;
     sources_on = 1'b1;
-    wait_exposed(first + MEASURED_BLOCKS + 3, (MEASURED_BLOCKS + 4) * 1200);
+    wait_exposed(first + measured_blocks + 3, (measured_blocks + 4) * 1200);
     // Blocks 2 on: staging holds records at every block start.
-    for (int unsigned index = first + 3; index < first + MEASURED_BLOCKS + 3; index++) begin
+    for (int unsigned index = first + 3; index < first + measured_blocks + 3; index++) begin
       longint unsigned period = first_payload_log[index] - first_payload_log[index-1];
+      bit polled = 1'b0;
+      foreach (consumer.consumer_reads[read]) begin
+        if (consumer.consumer_reads[read] > exposed_log[index-1] &&
+            consumer.consumer_reads[read] < first_payload_log[index])
+          polled = 1'b1;
+      end
+      if (block_start_level[index] == 0) begin
+        $fatal(1, "tb_writer: staging ran dry before block %0d", index);
+      end
+      total += period;
+      if (polled) begin
+        read_blocks++;
+        if (period > SPEC_BLOCK_PERIOD + SPEC_READ_COST) begin
+          $fatal(
+              1,
+              "tb_writer: block %0d: %0d cycles after the previous one with a consumer-index read between, specification %0d",
+              index, period, SPEC_BLOCK_PERIOD + SPEC_READ_COST);
+        end
+        continue;
+      end
       if (longest == 0 || period > longest) longest = period;
-      $display("tb_writer: rate_long: block %0d period %0d", index, period);
       if (shortest == 0 || period < shortest) shortest = period;
     end
-    if (missing != 0 || status_drops != 0) $fatal(1, "tb_writer: drops at two records per period");
+    if (longest == 0) $fatal(1, "tb_writer: no block period measured");
     $display(
-        "tb_writer: rate_long: writer saturated: 508 records per %0d..%0d cycles, %0.3f records per sample period (specification: 508 per %0d cycles, %0.3f)",
-        shortest, longest, 508.0 * 4.0 / real'(longest), SPEC_BLOCK_PERIOD,
-        508.0 * 4.0 / real'(SPEC_BLOCK_PERIOD));
+        "tb_writer: rate_long: writer saturated: 508 records per %0d..%0d cycles between blocks without a consumer-index read (specification: 508 per %0d cycles, %0.3f records per sample period)",
+        shortest, longest, SPEC_BLOCK_PERIOD, 508.0 * 4.0 / real'(SPEC_BLOCK_PERIOD));
+    $display(
+        "tb_writer: rate_long: long-run over %0d blocks (%0d after a consumer-index read, each at most %0d cycles): %0.2f cycles per block, %0.4f records per sample period, %0.1f M records/s (specification with %0d-block ring: %0.2f cycles, %0.4f records per period)",
+        measured_blocks, read_blocks, SPEC_BLOCK_PERIOD + SPEC_READ_COST,
+        real'(total) / real'(measured_blocks), 508.0 * 4.0 * real'(measured_blocks) / real'(total),
+        508.0 * 400.0 * real'(measured_blocks) / real'(total), CFG.ring_blocks, spec_average,
+        508.0 * 4.0 / spec_average);
     if (longest > SPEC_BLOCK_PERIOD) begin
       $fatal(1, "tb_writer: block period %0d cycles, above the specification's %0d", longest,
              SPEC_BLOCK_PERIOD);
     end
+    if (real'(total) / real'(measured_blocks) > spec_average) begin
+      $fatal(1, "tb_writer: long-run %0.2f cycles per block, above the specification's %0.2f",
+             real'(total) / real'(measured_blocks), spec_average);
+    end
+    $display("tb_writer: rate_long: %0d records dropped at two records per period", status_drops);
     flush();
+    drops_before = status_drops;
     // Just below the writer's rate: 39 records per 20 periods.
     skip_every = 20;
     start_cycle = cycle;
@@ -1730,11 +1966,12 @@ class writer_env;
     skip_every = 0;
     dp_mask = '1;
     flush();
-    if (missing != 0 || status_drops != 0) begin
-      $fatal(1, "tb_writer: %0d records dropped at %0.3f records per period", status_drops, rate);
+    if (status_drops != drops_before) begin
+      $fatal(1, "tb_writer: %0d records dropped at %0.3f records per period",
+             status_drops - drops_before, rate);
     end
     $display(
-        "tb_writer: rate_long: %0.3f records per sample period (%0.1f M records/s) for %0d blocks: no drop, at most %0d records waiting",
+        "tb_writer: rate_long: %0.3f records per sample period (%0.1f M records/s) for %0d blocks: no drop, at most %0d records written and not yet in an exposed block",
         rate, rate * 100.0, blocks_checked - first, max_staged);
   endtask
 

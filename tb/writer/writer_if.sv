@@ -10,8 +10,8 @@ interface writer_if #(
 
   logic                                          rst_n;
   // Datapath outputs into the record merge.
-  logic                                          dp_rec_valid  [NDP];
-  cedar_pkg::record_t                            dp_rec        [NDP];
+  logic                                          dp_rec_valid                                 [NDP];
+  cedar_pkg::record_t                            dp_rec                                       [NDP];
   logic                                          tick;
   logic                  [cedar_pkg::SLOT_W-1:0] slot;
   // Time base of the block writer.
@@ -29,7 +29,9 @@ interface writer_if #(
   // Merge to staging, watched.
   logic                                          stg_wr_valid;
   cedar_pkg::record_t                            stg_wr_data;
-  logic                  [                  2:0] drop_inc;
+  logic                  [                  2:0] drop_inc;  // records dropped (feed's output)
+  logic                  [                  2:0] merge_drop_inc;  // the merge's own drops
+  logic                                          stg_pop;  // the feed takes the staging head
   logic                                          merge_empty;
   logic                                          proto_err;
   // The block writer's own memory-master request, watched: the arbiter may present a request

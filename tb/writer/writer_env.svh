@@ -1125,6 +1125,7 @@ class writer_env;
       "stream_flush_gap": test_stream_flush_gap();
       "ring_wrap": test_ring_wrap();
       "merge_burst": test_merge_burst();
+      "staging_burst": test_staging_burst();
       "record_age": test_record_age();
       "rate_long": test_rate_long();
       default: $fatal(1, "tb_writer: unknown test %s", test_name);
@@ -1870,6 +1871,45 @@ class writer_env;
     $display(
         "tb_writer: merge_burst: shortest repetition without a drop %0d periods (specification: %0d at merge FIFO depth %0d, %0d datapaths)",
         measured, spec_period, CFG.merge_fifo_depth, NDP);
+  endtask
+
+  // Staging absorbs bursts above the writer's rate (Record path, record rate): a record on every
+  // channel every NDP + 1 periods (which the merge passes at either depth), r = channels /
+  // (NDP + 1) records per period, fills staging at r - 1.975 per period; the specification puts
+  // the first drop about S / (r - 1.975) periods on. The burst of the first drop is printed
+  // against that figure; no drop may come before 90% of it.
+  task test_staging_burst();
+    int unsigned period = NDP + 1;
+    real growth = real'(CFG.channels) - 1.975 * real'(period);
+    real predicted = real'(CFG.staging_depth) / growth;
+    int unsigned first_drop = 0;
+    longint unsigned start_period;
+    if (growth <= 0.0) $fatal(1, "tb_writer: staging_burst needs bursts above the writer's rate");
+    loose_gaps = 1'b1;
+    sram.set_grant(100, 1);
+    rec_permille = 0;
+    sources_on   = 1'b1;
+    period_count = 0;
+    simul_every  = period;
+    simul_bursts = 2 * int'(predicted) + 20;
+    start_period = period_count;
+    for (
+        int unsigned waited = 0; waited < SLOTS * period * simul_bursts && first_drop == 0; waited++
+    ) begin
+      @(posedge vif.clk_i);
+      if (status_drops != 0) first_drop = int'((period_count - start_period) / period);
+    end
+    simul_bursts = 0;
+    flush();
+    if (first_drop == 0) $fatal(1, "tb_writer: staging never overflowed");
+    $display(
+        "tb_writer: staging_burst: a record on all %0d channels every %0d periods (%0.2f records per period): first drop in burst %0d, specification about %0.1f (%0d records of staging / %0.3f per burst)",
+        CFG.channels, period, real'(CFG.channels) / real'(period), first_drop, predicted,
+        CFG.staging_depth, growth);
+    if (real'(first_drop) < 0.9 * predicted) begin
+      $fatal(1, "tb_writer: staging overflowed in burst %0d, the specification expects about %0.1f",
+             first_drop, predicted);
+    end
   endtask
 
   // Long-run rate with grant always high (Record path, record rate): two records per period,

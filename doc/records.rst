@@ -189,9 +189,9 @@ shows the ring full, the writer reads the consumer index before it opens the blo
 slot already free, and the previous read granted at least ``poll_interval`` cycles before, that
 read costs ``5 + L`` cycles (``POLL_WAIT``, ``POLL_READ``, the read's grant, ``L`` cycles of
 read latency, then two ``CHECK`` cycles, the first stale), 6 at ``L = 1``. After a read that
-finds the consumer at most one block behind, the next ``ring_blocks - 1`` blocks open on the
-cached index, so a consumer that keeps up costs ``(5 + L) / (ring_blocks - 1)`` cycles per
-block on average (0.86 at ``ring_blocks`` = 8 and ``L`` = 1: 1.973 records per sample
+finds the consumer at most one block behind, at least the next ``ring_blocks - 1`` blocks open
+on the cached index, so a consumer that keeps up costs at most ``(5 + L) / (ring_blocks - 1)``
+cycles per block on average (0.86 at ``ring_blocks`` = 8 and ``L`` = 1: 1.973 records per sample
 period); a ring of one block reads the index before every block.
 
 So the long-run rate without drops is the writer's, 1.975 records per sample period summed
@@ -323,8 +323,8 @@ field is checked at elaboration.
 Named states, in order of a block: ``IDLE``, ``CHECK`` (slot free?), ``POLL_WAIT``,
 ``POLL_READ`` and ``POLL_RESP`` (ring full), ``PAYLOAD``, ``PAD``, ``HEADER``, ``EXPOSE`` and
 ``EXPOSE_WAIT`` (producer index). Interface: word stream ``rec_valid_i``, ``rec_word_i``,
-``rec_first_i``, ``rec_len_i``, ``rec_ts_i``, ``rec_drops_i``, ``rec_ready_o`` (:doc:`companions`,
-blocks and the shared block writer); ``timestamp_i``, ``strobe_i``; control
+``rec_first_i``, ``rec_len_i``, ``rec_ts_i``, ``rec_drops_i``, ``rec_ready_o``
+(:doc:`companions`, blocks and the shared block writer); ``timestamp_i``, ``strobe_i``; control
 ``stream_start_i`` (pulse) with ``stream_blocks_i[31:0]``, ``flush_req_i`` (pulse),
 ``flush_done_o`` (pulse), ``streaming_o``, ``ring_full_o``; ``block_exposed_o`` (pulse,
 producer write granted), ``block_irq_o`` (stretched to ``irq_pulse_cycles``); memory master

@@ -49,6 +49,7 @@ class writer_env;
   // Tolerance, in cycles, on when a flush timeout takes effect (record path latency).
   localparam longint unsigned TIMEOUT_SLACK = 64;
   localparam int unsigned POLL_SLACK = 16;
+  localparam int unsigned DROPS_MAX = 16'hFFFF;
 
   virtual writer_if #(WRITER_NDP) vif;
   cedar_sram_model sram;
@@ -142,6 +143,7 @@ class writer_env;
   longint unsigned status_drops;  // merge drops (the merge's drop_inc_o)
   longint unsigned record_drops;  // every drop (the feed's drop_inc_o: records dropped)
   longint unsigned feed_drops;  // records the feed dropped as too old
+  longint unsigned saturation_loss;  // drops beyond a saturated 16-bit count
   // Ages at the check of records just at and just under the limit.
   int unsigned aged_at_limit;
   int unsigned passed_under_limit;
@@ -275,6 +277,7 @@ class writer_env;
     status_drops = 0;
     record_drops = 0;
     feed_drops = 0;
+    saturation_loss = 0;
     drops_after_accept = 0;
     header_drops = 0;
     foreach (planned_slot[dp]) planned_slot[dp] = SLOTS;
@@ -659,7 +662,14 @@ class writer_env;
   endfunction
 
   protected function void feed_record(wr_staged_t entry);
-    int unsigned gap = loose_gaps ? int'(entry.word0[24+FLAG_GAP]) : gap_of(entry);
+    int unsigned raw_gap = loose_gaps ? int'(entry.word0[24+FLAG_GAP]) : gap_of(entry);
+    // The merge's pending gap count, the feed's pending count and rec_drops saturate at 16 bits:
+    // drops beyond that reach no header.
+    int unsigned gap = (raw_gap > DROPS_MAX) ? DROPS_MAX : raw_gap;
+    int unsigned carry = cbm_dpi_age_carry(model);
+    int unsigned carried = carry + gap + (entry.aged ? 1 : 0);
+    saturation_loss += longint'(raw_gap - gap);
+    if (carried > DROPS_MAX) saturation_loss += longint'(carried - DROPS_MAX);
     if (entry.word0[24+FLAG_GAP] !== (gap != 0)) begin
       $display("tb_writer: accept %0d, previous accept %0d", entry.accept, entry.prev_accept);
       foreach (missing_arrival[index])
@@ -984,7 +994,8 @@ class writer_env;
              status_drops, feed_drops, cbm_dpi_age_dropped(model));
     end
     if (status_drops != missing + expected.size() ||
-        header_drops != record_drops - drops_after_accept - cbm_dpi_age_carry(
+        header_drops + saturation_loss !=
+        record_drops - drops_after_accept - cbm_dpi_age_carry(
             model
         )) begin
       if (expected.size() != 0) begin
@@ -1126,6 +1137,7 @@ class writer_env;
       "ring_wrap": test_ring_wrap();
       "merge_burst": test_merge_burst();
       "staging_burst": test_staging_burst();
+      "drop_saturate": test_drop_saturate();
       "record_age": test_record_age();
       "rate_long": test_rate_long();
       default: $fatal(1, "tb_writer: unknown test %s", test_name);
@@ -1871,6 +1883,34 @@ class writer_env;
     $display(
         "tb_writer: merge_burst: shortest repetition without a drop %0d periods (specification: %0d at merge FIFO depth %0d, %0d datapaths)",
         measured, spec_period, CFG.merge_fifo_depth, NDP);
+  endtask
+
+  // Drop counts saturate at 16 bits on their way to a header (the merge's pending gap count, the
+  // gap FIFO, the feed's rec_drops): grant withheld while every datapath emits a record in every
+  // period (a rate the merge passes, so every drop is a staging-full drop, in stream order),
+  // until more than 65535 records are dropped in one run; then the sources stop and grant
+  // returns. The next record written to staging carries 65535, and so does its block's header.
+  task test_drop_saturate();
+    localparam int unsigned TARGET_DROPS = 70_000;
+    sram.withhold_until = 1'b1;
+    run_sources(1000, SLOTS * TARGET_DROPS / NDP + 2000);
+    sources_on = 1'b0;
+    wait_cycles(200);
+    if (status_drops < TARGET_DROPS) begin
+      $fatal(1, "tb_writer: only %0d records dropped with grant withheld", status_drops);
+    end
+    sram.withhold_until = 1'b0;
+    wait_cycles(2 * BLOCK_CYCLES + 2 * int'(CFG.staging_depth));
+    run_sources(100, 2000);
+    flush();
+    if (saturation_loss == 0) $fatal(1, "tb_writer: no drop count saturated");
+    if (header_drops != DROPS_MAX) begin
+      $fatal(1, "tb_writer: %0d drops in the headers after %0d dropped in one run, expected %0d",
+             header_drops, status_drops, DROPS_MAX);
+    end
+    $display(
+        "tb_writer: drop_saturate: %0d records dropped in one run, %0d in the block headers (%0d beyond the 16-bit counts)",
+        status_drops, header_drops, saturation_loss);
   endtask
 
   // Staging absorbs bursts above the writer's rate (Record path, record rate): a record on every

@@ -144,6 +144,7 @@ class writer_env;
   longint unsigned record_drops;  // every drop (the feed's drop_inc_o: records dropped)
   longint unsigned feed_drops;  // records the feed dropped as too old
   longint unsigned saturation_loss;  // drops beyond a saturated 16-bit count
+  int unsigned aged_gap_records;  // records dropped too old that carried a gap count
   // Ages at the check of records just at and just under the limit.
   int unsigned aged_at_limit;
   int unsigned passed_under_limit;
@@ -278,6 +279,7 @@ class writer_env;
     record_drops = 0;
     feed_drops = 0;
     saturation_loss = 0;
+    aged_gap_records = 0;
     drops_after_accept = 0;
     header_drops = 0;
     foreach (planned_slot[dp]) planned_slot[dp] = SLOTS;
@@ -669,6 +671,7 @@ class writer_env;
     int unsigned carry = cbm_dpi_age_carry(model);
     int unsigned carried = carry + gap + (entry.aged ? 1 : 0);
     saturation_loss += longint'(raw_gap - gap);
+    if (entry.aged && gap != 0) aged_gap_records++;
     if (carried > DROPS_MAX) saturation_loss += longint'(carried - DROPS_MAX);
     if (entry.word0[24+FLAG_GAP] !== (gap != 0)) begin
       $display("tb_writer: accept %0d, previous accept %0d", entry.accept, entry.prev_accept);
@@ -1139,6 +1142,7 @@ class writer_env;
       "staging_burst": test_staging_burst();
       "drop_saturate": test_drop_saturate();
       "record_age": test_record_age();
+      "record_age_gap": test_record_age_gap();
       "rate_long": test_rate_long();
       default: $fatal(1, "tb_writer: unknown test %s", test_name);
     endcase
@@ -1818,6 +1822,42 @@ class writer_env;
     if (feed_drops + status_drops != record_drops || feed_drops >= WAITING - YOUNG) begin
       $fatal(1, "tb_writer: %0d of %0d waiting records dropped too old", feed_drops, WAITING);
     end
+  endtask
+
+  // Record age with staging-full drops (Record path, record feed, drops and gaps): grant is
+  // withheld until staging has overflowed; a first time-base jump ages every staged record, so
+  // the feed drops them and staging takes new records again, the first with the gap flag and
+  // the staging-full count; a second jump ages those too. When grant returns, the first record
+  // that passes carries every drop: the aged records, and the gap counts they carried.
+  task test_record_age_gap();
+    longint unsigned drops_before;
+    sram.withhold_until = 1'b1;
+    run_sources(1000, 1000 + 4 * int'(CFG.staging_depth) / NDP);
+    sources_on = 1'b0;
+    wait_cycles(200);
+    drops_before = status_drops;
+    if (drops_before < 100) $fatal(1, "tb_writer: staging did not overflow");
+    ts_set_value   = ts_cur + longint'(RECORD_AGE_LIMIT) - 20;
+    ts_set_pending = 1'b1;
+    wait_cycles(4 * int'(CFG.staging_depth) + 200);
+    if (feed_drops < int'(CFG.staging_depth) - 8) begin
+      $fatal(1, "tb_writer: %0d staged records dropped too old after the first jump", feed_drops);
+    end
+    // New records take the freed room; the first carries the staging-full count.
+    run_sources(250, 80 * SLOTS);
+    sources_on = 1'b0;
+    wait_cycles(100);
+    ts_set_value   = ts_cur + longint'(RECORD_AGE_LIMIT) + 10;
+    ts_set_pending = 1'b1;
+    wait_cycles(400);
+    sram.withhold_until = 1'b0;
+    wait_cycles(3 * BLOCK_CYCLES);
+    run_sources(200, 3000);
+    flush();
+    if (aged_gap_records == 0) $fatal(1, "tb_writer: no gap-flagged record dropped too old");
+    $display(
+        "tb_writer: record_age_gap: %0d staging-full drops, %0d records dropped too old (%0d of them gap-flagged), %0d drops in the headers",
+        status_drops, feed_drops, aged_gap_records, header_drops);
   endtask
 
   // Bursts of one record on every channel in one sample period, through merge, staging, feed

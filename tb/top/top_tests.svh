@@ -344,17 +344,15 @@ class top_tests;
     stop_off();
     env.finish(name);
     $display(
-        "simultaneous: %0d rounds, records %0d bit-exact and in emission order, max records in one period %0d (%0d expected), dropped %0d (target 0 with the default merge FIFOs)",
+        "simultaneous: %0d rounds, records %0d bit-exact and in emission order, max records in one period %0d (%0d expected), dropped %0d (target 0)",
         rounds, sb.records_matched, sb.max_records_per_period, cfg.channels, sb.records_dropped);
     if (sb.max_records_per_period < cfg.channels)
       fail($sformatf("no period had %0d simultaneous records", cfg.channels));
-    if (shallow_merge()) begin
-      // Four records of one datapath in one period overflow a merge FIFO of two.
-      if (sb.records_dropped == 0) fail("no merge-FIFO drop with simultaneous pulses");
-    end else if (sb.records_matched < 4 * rounds) begin
-      fail("fewer records than four per round");
-    end
-    if (!shallow_merge() && sb.records_matched != sb.records_emitted) fail("records missing");
+    // Rounds are far apart, so each round's burst meets empty merge FIFOs: at every legal
+    // depth one record on every channel in one period passes without a drop (record rate).
+    if (sb.records_matched < 4 * rounds) fail("fewer records than four per round");
+    if (sb.records_dropped != 0) fail("records dropped under simultaneous pulses");
+    if (sb.records_matched != sb.records_emitted) fail("records missing");
   endtask
 
   // --- coefficient change in the middle of a pulse -----------------------------------------

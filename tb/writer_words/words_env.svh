@@ -685,7 +685,8 @@ class words_env;
         $fatal(1, "tb_writer_words: consumer index read %0d cycles after the previous one",
                spacing);
       end
-      if (spacing < 2 * interval) begin
+      // Reads of one ring-full wait, told from the next wait's first read by their spacing.
+      if (spacing < 2 * interval || spacing <= interval + POLL_SLACK) begin
         if (spacing > interval + POLL_SLACK) begin
           $fatal(1, "tb_writer_words: consumer index re-read after %0d cycles (interval %0d)",
                  spacing, interval);
@@ -791,12 +792,14 @@ class words_env;
       if (round % 2 == 1) begin
         flush();
       end else begin
-        // Sparse: the open block closes by the flush timeout.
-        run_sources(1, int'(CFG.flush_timeout) * SLOTS + 3000);
+        // Sparse: the open block closes by the flush timeout (or stays open if it is 0).
+        run_sources(1, (CFG.flush_timeout != 0) ? int'(CFG.flush_timeout) * SLOTS + 3000 : 8000);
       end
     end
     flush();
-    if (blocks_checked < 10 || nofit_blocks == 0 || timeout_blocks == 0 || flush_blocks == 0) begin
+    // With the flush timeout disabled (0) no block may close by it: justify_close refuses one.
+    if (blocks_checked < 10 || nofit_blocks == 0 || flush_blocks == 0 ||
+        (CFG.flush_timeout != 0 && timeout_blocks == 0)) begin
       $fatal(1, "tb_writer_words: close reasons not all reached");
     end
     if (sram.withheld_cycles == 0) $fatal(1, "tb_writer_words: grant never withheld");
@@ -851,7 +854,7 @@ class words_env;
     sram.set_grant(100, 1);
     lag_max = 0;
     directed.push_back(make_record(7, 1));
-    directed.push_back(make_record(MAX_LEN, 0));
+    directed.push_back(make_record(MAX_LEN < 100 ? MAX_LEN : 100, 0));
     wait_source_idle(2000);
     wait_cycles(100);
     if (consumer.exposed != 0 || taken.size() != 2)

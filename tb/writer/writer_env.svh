@@ -118,7 +118,7 @@ class writer_env;
   wr_staged_t staged[$];
   int unsigned unpopped_at;  // index in staged of the first record the feed has not popped
   bit pop_aged;  // the feed popped a record too old in this cycle
-  bit verbose_pops;
+  bit verbose_pops;  // print every staging pop with its age
   longint unsigned missing_arrival[$];
   longint unsigned ts_hist[$];
   longint unsigned hist_base;

@@ -361,19 +361,16 @@ class top_tests;
     stop_off();
     env.finish(name);
     $display(
-        "simultaneous: %0d rounds, records %0d bit-exact and in emission order, max records in one period %0d (%0d expected), dropped %0d (target 0 with the default merge FIFOs)",
+        "simultaneous: %0d rounds, records %0d bit-exact and in emission order, max records in one period %0d (%0d expected), dropped %0d (target 0)",
         rounds, sb.records_matched, sb.max_records_per_period, cfg.channels, sb.records_dropped);
     if (sb.max_records_per_period < cfg.channels)
       fail($sformatf("no period had %0d simultaneous records", cfg.channels));
-    if (cfg.merge_fifo_depth < cedar_pkg::SLOTS_PER_DP) begin
-      // Four records of one datapath in one period overflow a merge FIFO of two.
-      if (sb.records_dropped == 0) fail("no merge-FIFO drop with simultaneous pulses");
-    end else if (sb.records_matched < required) begin
+    // Rounds are far apart, so each round's burst meets empty merge FIFOs: at every legal
+    // depth one record on every channel in one period passes without a drop (record rate).
+    if (sb.records_matched < required)
       fail("fewer records than four per round (or than the channels of a round with fewer)");
-    end
-    // A FIFO of four holds its datapath's records of one period (the rounds are far apart).
-    if (cfg.merge_fifo_depth >= cedar_pkg::SLOTS_PER_DP && sb.records_matched != sb.records_emitted)
-      fail("records missing");
+    if (sb.records_dropped != 0) fail("records dropped under simultaneous pulses");
+    if (sb.records_matched != sb.records_emitted) fail("records missing");
   endtask
 
   // --- coefficient change in the middle of a pulse -----------------------------------------

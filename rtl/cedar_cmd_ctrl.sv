@@ -1020,6 +1020,7 @@ module cedar_cmd_ctrl
   logic                              check_reg_started_q;
   logic                              check_reg_timeout_q;
   logic                              check_reg_slverr_q;
+  logic                              check_reg_write_q;
   logic     [            WORD_W-1:0] check_reg_rdata_q;
   logic                              check_reg_done_last;
   logic                              check_reg_open;
@@ -1034,8 +1035,9 @@ module cedar_cmd_ctrl
   assign check_reg_start = reg_req_o.sel && !check_reg_open;
   assign check_reg_same = reg_req_o.write == check_reg_req_q.write &&
       reg_req_o.addr == check_reg_req_q.addr && reg_req_o.wdata == check_reg_req_q.wdata;
+  // The write bit as the transfer presented it: after a read the argument word holds the data.
   assign check_reg_ok_read = check_reg_started_q && !check_reg_timeout_q && !check_reg_slverr_q &&
-      !check_reg_req_q.write;
+      !check_reg_write_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -1045,6 +1047,7 @@ module cedar_cmd_ctrl
       check_reg_started_q <= 1'b0;
       check_reg_timeout_q <= 1'b0;
       check_reg_slverr_q  <= 1'b0;
+      check_reg_write_q   <= 1'b0;
       check_reg_rdata_q   <= '0;
     end else begin
       check_reg_req_q <= reg_req_o;
@@ -1058,6 +1061,7 @@ module cedar_cmd_ctrl
       if (check_reg_start) begin
         check_reg_timeout_q <= 1'b0;
         check_reg_slverr_q  <= 1'b0;
+        check_reg_write_q   <= reg_req_o.write;
       end else if (reg_req_o.sel && reg_req_o.enable) begin
         if (reg_rsp_i.ready) begin
           check_reg_slverr_q <= reg_rsp_i.slverr;

@@ -1315,45 +1315,78 @@ class top_tests;
   endtask
 
   // --- record rate ---------------------------------------------------------------------------
-  // Every channel pulses in the same sample period, in bursts spacing periods apart: each
-  // burst is one period with a record from every channel, all kept and bit-exact.
+  // Every channel pulses in the same sample period, in bursts P periods apart, at the rates the
+  // specification's record-rate section gives for this configuration: P = ceil(channels /
+  // 1.975) for as long as the test runs (the writer keeps up), and closer bursts (five periods
+  // apart, and the merge's limit of NDP periods at depth 8 or NDP + 1 at depth 4) for 90% of
+  // the bursts staging absorbs, S / (channels / P - 1.975) periods. Each burst must give one
+  // period with a record from every channel, every record kept and bit-exact.
   task test_record_rate();
-    int unsigned bursts = 40;
-    int unsigned spacing = 64;
-    longint unsigned first_start;
-    void'($value$plusargs("bursts=%d", bursts));
-    void'($value$plusargs("spacing=%d", spacing));
-    env.watchdog_limit = 4 * bursts * spacing + 300_000;
+    localparam int unsigned QUIET_PERIODS = 400;
+    int unsigned ndp = (cfg.channels + cedar_pkg::SLOTS_PER_DP - 1) / cedar_pkg::SLOTS_PER_DP;
+    int unsigned sustain = (cfg.channels * 1000 + 1974) / 1975;
+    int unsigned merge_limit = cfg.merge_fifo_depth >= 8 ? ndp : ndp + 1;
+    int unsigned sustained_bursts = 150;
+    int unsigned spacing[$];
+    int unsigned bursts[$];
+    int unsigned total = 0;
+    longint unsigned start;
+    top_reply reply;
+    void'($value$plusargs("bursts=%d", sustained_bursts));
+    spacing.push_back(sustain);
+    bursts.push_back(sustained_bursts);
+    if (5 < sustain && 5 > merge_limit) add_rate_phase(5, spacing, bursts);
+    if (merge_limit < sustain) add_rate_phase(merge_limit, spacing, bursts);
+    env.watchdog_limit = 500_000;
     setup_channels(16'h0000, 0, 100, 100);
+    // Sections that follow the input within a sample, so that a pulse of two samples gives its
+    // record two periods after it starts and bursts four periods apart stay apart.
     for (int ch = 0; ch < int'(cfg.channels); ch++) begin
-      top_reply reply;
-      pc.coef_cmd(ch, 32'hC000, 32'hB000, 32'd250, reply);
+      pc.coef_cmd(ch, 32'hFFFF, 32'hFFFF, 32'd250, reply);
       expect_status(reply, cedar_pkg::ST_OK);
     end
     source.set_rate_all(0);
     env.wait_periods(100);
     run_on();
-    first_start = sb.captures + 20;
-    for (int burst = 0; burst < int'(bursts); burst++) begin
-      int amp = rng.range(1500, 9000);
-      int rise = rng.range(1, 2);
-      int fall = rng.range(2, 4);
-      for (int ch = 0; ch < int'(cfg.channels); ch++)
-      source.add_pulse(first_start + longint'(burst) * spacing, ch, amp, rise, fall);
+    start = sb.captures + 20;
+    foreach (spacing[phase]) begin
+      for (int burst = 0; burst < int'(bursts[phase]); burst++) begin
+        int amp = rng.range(1500, 9000);
+        for (int ch = 0; ch < int'(cfg.channels); ch++)
+        source.add_pulse(start + longint'(burst) * spacing[phase], ch, amp, 1, 1);
+      end
+      start += longint'(bursts[phase]) * spacing[phase] + QUIET_PERIODS;
+      total += bursts[phase];
     end
-    env.wait_periods(int'(first_start + longint'(bursts) * spacing + 100 - sb.captures));
+    env.wait_periods(int'(start - sb.captures));
     stop_off();
     env.finish(name);
+    foreach (spacing[phase])
+      $display(
+          "record_rate: %0d bursts of a record on each of %0d channels in one sample period, %0d periods apart (%0.2f records per period)",
+          bursts[phase],
+          cfg.channels,
+          spacing[phase],
+          real'(cfg.channels) / real'(spacing[phase])
+      );
     $display(
-        "record_rate: %0d bursts of %0d records in one sample period, %0d periods apart: periods with a record from every channel %0d, records %0d of %0d bit-exact, dropped %0d (target 0)",
-        bursts, cfg.channels, spacing, sb.full_periods, sb.records_matched, sb.records_emitted,
-        sb.records_dropped);
-    if (sb.full_periods != bursts)
+        "record_rate: specification: the writer keeps up at %0d periods apart, the merge passes bursts %0d apart (depth %0d), staging absorbs the rest; periods with a record from every channel %0d of %0d bursts, records %0d of %0d bit-exact, dropped %0d (target 0)",
+        sustain, merge_limit, cfg.merge_fifo_depth, sb.full_periods, total, sb.records_matched,
+        sb.records_emitted, sb.records_dropped);
+    if (sb.full_periods != total)
       fail($sformatf(
-           "%0d periods with a record from every channel, %0d bursts", sb.full_periods, bursts));
+           "%0d periods with a record from every channel, %0d bursts", sb.full_periods, total));
     if (sb.records_dropped != 0 || sb.records_matched != sb.records_emitted)
       fail("records dropped in the bursts");
   endtask
+
+  // Bursts period apart for 90% of the time staging absorbs them (record rate section).
+  function void add_rate_phase(int unsigned period, ref int unsigned spacing[$],
+                               ref int unsigned bursts[$]);
+    real absorb = real'(cfg.staging_depth) / (real'(cfg.channels) / real'(period) - 1.975);
+    spacing.push_back(period);
+    bursts.push_back(int'($floor(0.9 * absorb / real'(period))));
+  endfunction
 
   // --- a large ring through its wrap with a slow consumer ------------------------------------
   // A stream fills the whole ring (the writer then polls), a consumer that releases each block

@@ -89,7 +89,12 @@ class top_env;
     pins.rst_n = 1'b0;
     pins.doorbell = 1'b0;
     sram.start();
-    foreach (slaves[block]) slaves[block].start();
+    // The slaves wait for the first reset release: before it the chip's flops may still hold
+    // their random initial values (no reset edge reaches them before the first clock edge).
+    foreach (slaves[block]) begin
+      slaves[block].set_reset(1'b1);
+      slaves[block].start();
+    end
     consumer.start();
     spi.run();
     fork

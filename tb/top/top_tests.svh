@@ -918,6 +918,31 @@ class top_tests;
     pc.send(word, args, reply);
   endtask
 
+  // One register access of any kind: a block of the decoder or beyond it, any register, and
+  // the slave answering at once, late in the access phase, after the timeout or never.
+  task random_reg_command();
+    top_reply reply;
+    int block = rng.range(0, int'(env.slaves.size()));
+    int pick = rng.range(0, 9);
+    bit [7:0] addr;
+    case (rng.range(
+        0, 4
+    ))
+      0: addr = 8'h00;
+      1: addr = 8'(rng.range(1, 15));
+      2: addr = 8'(rng.range(16, 19));
+      3: addr = 8'(rng.range(32, 39));
+      default: addr = 8'(rng.next32());
+    endcase
+    foreach (env.slaves[index]) begin
+      env.slaves[index].wait_min = 0;
+      env.slaves[index].wait_max = pick < 6 ? 3 : pick < 8 ? 62 : 80;
+      env.slaves[index].never_answer = pick == 9;
+      env.slaves[index].late_ready_delay = pick == 8 ? rng.range(1, 4) : 0;
+    end
+    pc.reg_cmd(rng.range(0, 1), 4'(block), addr, rng.next32(), reply);
+  endtask
+
   task test_random_mix();
     top_reply reply;
     int unsigned ops = 160;
@@ -925,6 +950,8 @@ class top_tests;
     int unsigned resets_before;
     bit running = 1'b0;
     bit [7:0] presels[3];
+    // +reg_mix adds register accesses (one operation in ten, drawn before the others).
+    bit reg_mix = $test$plusargs("reg_mix");
     void'($value$plusargs("ops=%d", ops));
     env.watchdog_limit = 300_000 + ops * 6000;
     presels[0] = cfg.presel_adc;
@@ -936,7 +963,12 @@ class top_tests;
     source.set_rate_all(1500);
     source.rail_rate = 5;
     for (int op = 0; op < int'(ops); op++) begin
-      int choice = rng.range(0, 99);
+      int choice;
+      if (reg_mix && rng.range(0, 9) == 0) begin
+        random_reg_command();
+        continue;
+      end
+      choice = rng.range(0, 99);
       if (choice < 14) begin
         bit [31:0] args[$];
         int count = rng.range(0, cedar_pkg::MAX_ARGS);
@@ -992,13 +1024,16 @@ class top_tests;
     if (running) stop_off();
     env.finish(name);
     $display(
-        "random_mix: %0d operations, %0d commands (ok %0d, errors %0d, refused %0d), records %0d matched %0d dropped, %0d resets in operation",
+        "random_mix: %0d operations, %0d commands (ok %0d, errors %0d, refused %0d, register errors %0d), register transfers %0d, records %0d matched %0d dropped, %0d resets in operation",
         ops, pc.commands, pc.per_status[cedar_pkg::ST_OK],
         pc.per_status[cedar_pkg::ST_ERR_OPCODE] + pc.per_status[cedar_pkg::ST_ERR_SYNC] + pc.per_status[cedar_pkg::ST_ERR_LENGTH] + pc.per_status[cedar_pkg::ST_ERR_ARGS],
         pc.per_status[cedar_pkg::ST_REFUSED_DEVICE] + pc.per_status[cedar_pkg::ST_REFUSED_CHANNEL] + pc.per_status[cedar_pkg::ST_REFUSED_BUSY],
-        sb.total_matched + sb.records_matched, sb.total_dropped + sb.records_dropped,
-        env.resets - resets_before);
+        pc.per_status[cedar_pkg::ST_REG_SLVERR] + pc.per_status[cedar_pkg::ST_REG_TIMEOUT],
+        pc.reg_transfers, sb.total_matched + sb.records_matched,
+        sb.total_dropped + sb.records_dropped, env.resets - resets_before);
+    if (reg_mix && pc.reg_transfers == 0) fail("no register transfer in the mix");
   endtask
+
   // --- flush timeout -----------------------------------------------------------------------
   // A few records, then none: the open block is closed, padded and exposed once flush_timeout
   // periods have passed since it opened, its records bit-exact. The SRAM log gives the cycles

@@ -20,6 +20,7 @@ thesis, Universidad Autónoma de Madrid, 2013), cited below as *the reference th
    commands
    spi
    companions
+   wave
    verification
 
 Conventions

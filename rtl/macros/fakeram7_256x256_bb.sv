@@ -1,0 +1,12 @@
+// fakeram7_256x256: port declaration of the ASAP7 one-port 256 x 256 RAM macro, a black box
+// for elaboration. The layout flow takes the cell from the platform's Liberty instead.
+(* blackbox *)
+module fakeram7_256x256 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  7:0] addr_in,
+    input  logic [255:0] wd_in,
+    output logic [255:0] rd_out
+);
+endmodule

@@ -11,14 +11,16 @@ PARAMS ?=
 TESTS ?=
 BENCH ?=
 PYTHON ?= python3
-TOP_FILE ?= rtl/$(TOP).sv
+# A top in a subfolder of rtl/ (a companion block) has its file lists beside it.
+TOP_FILE ?= $(firstword $(wildcard rtl/$(TOP).sv rtl/*/$(TOP).sv))
+TOP_DIR = $(patsubst %/,%,$(dir $(TOP_FILE)))
 
 NPROC := $(shell nproc 2>/dev/null || echo 2)
-SYNTH_F := rtl/synth.f
-SIM_F := rtl/sim.f
-# Elaboration reads the synthesis list plus a port-only black box of the RAM macro, never the
-# simulation model: the layout flow likewise takes the macro from its Liberty view.
-MACRO_BB := rtl/macros/fakeregfile_128x64_bb.sv
+SYNTH_F = $(TOP_DIR)/synth.f
+SIM_F = $(TOP_DIR)/sim.f
+# Elaboration reads the synthesis list plus port-only black boxes of the RAM macros, never the
+# simulation models: the layout flow likewise takes the macros from their Liberty views.
+MACRO_BB := $(sort $(wildcard rtl/macros/*_bb.sv))
 # Project-wide Verilator waivers, each with its reason inside the file.
 VERILATOR_WAIVERS := rtl/lint/verilator.vlt
 # slang adds its own checks to Verilator's; unused signals are left to Verilator -Wall, which
@@ -54,7 +56,8 @@ help:
 	@echo "TOP=<module> PARAMS='NAME=VALUE ...' TESTS='<test> ...' BENCH='<bench> ...'"
 
 check-top:
-	@test -f $(TOP_FILE) || { echo "error: top module '$(TOP)' has no file $(TOP_FILE);" \
+	@test -f "$(TOP_FILE)" -a -f "$(SYNTH_F)" -a -f "$(SIM_F)" || { echo "error: top module" \
+		"'$(TOP)' has no file rtl/$(TOP).sv or rtl/*/$(TOP).sv with synth.f and sim.f beside it;" \
 		"lint and elab cannot run (set TOP=<module> to check another module)" >&2; exit 1; }
 
 lint: check-top

@@ -96,7 +96,8 @@ Register map
 
 Word addresses of the register port (``addr[7:0]``); conventions of :doc:`companions`
 (unmapped address or write to a read-only register: ``slverr``, nothing changes). All
-registers reset to the value shown. Counters are 32 bits, saturate and reset to zero.
+registers reset to the value shown. Counters are 32 bits, saturate and reset to zero. Bits
+not named below are ignored on write and read as 0 (``EXT_LATENCY`` checks its upper bits).
 
 ======= =============== ==== ============================================================
 address name            type contents
@@ -271,7 +272,8 @@ internal and an external one with ``L`` > 0 are both lost, or one of them beside
 one). ``DEAD`` counts the decisions at which no trigger could have been accepted (no live
 ring, or a window armed). The number of triggers lost since the previous accepted trigger
 (saturating at 65535) goes into every trace header of the next accepted window, and its traces
-carry the lost flag when it is not zero. ``ACCEPTED`` counts accepted triggers; the *trigger
+carry the lost flag when it is not zero; an internal trigger lost at the decision that accepts
+an external one counts towards the window after. ``ACCEPTED`` counts accepted triggers; the *trigger
 number* in the header is the count of accepted triggers before this one (32 bits, wrapping;
 the first is 0).
 

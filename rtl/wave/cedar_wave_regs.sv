@@ -54,6 +54,10 @@ module cedar_wave_regs #(
   } counter_e;
   localparam int unsigned COUNTERS = 7;
 
+  if (REG_ACCEPTED[2:0] != 3'd0) begin : gen_counter_base_check
+    $error("cedar_wave_regs: the counters must start at an address that is a multiple of 8");
+  end
+
   // ---------------------------------------------------------------------------------------
   // Setup cycle: decode, check, read
   // ---------------------------------------------------------------------------------------
@@ -112,7 +116,8 @@ module cedar_wave_regs #(
       end
       REG_ACCEPTED, REG_LOST, REG_SHORT, REG_TRACES, REG_DROPPED, REG_DEAD, REG_BLOCKS: begin
         read_only = 1'b1;
-        read_data = counter_q[3'(addr-REG_ACCEPTED)];
+        // The counters sit at 0x08..0x0E: the low address bits index them without a subtraction.
+        read_data = counter_q[addr[2:0]];
       end
       default: begin
         mapped = 1'b0;

@@ -316,15 +316,16 @@ Readout
 
 The readout takes frozen rings in the order they froze. For one window it walks the selected
 channels in ascending order; for each it reads the window's rows ``S .. S + W_a - 1`` (mod
-256), one row per cycle, takes the channel's 14 bits from the registered RAM output, pairs
-them and pushes the words into the word FIFO; the FIFO feeds the block writer's word stream
+256), one row per cycle, registers the channel's 14 bits of the RAM output, pairs them and
+pushes the words into the word FIFO; the FIFO feeds the block writer's word stream
 (``rec_first_i`` on header word 0, ``rec_len_i``, ``rec_ts_i`` and ``rec_drops_i`` from a
 side FIFO of record information). When every selected channel is done the ring is free (or
 live at once, if no ring is live).
 
 Per trace the readout spends one cycle choosing the channel, five cycles pushing the header,
 ``W_a`` cycles reading rows and one cycle letting the last pair reach the FIFO. It reads a row
-or pushes a header word only while the FIFO has room for four more words, so the FIFO never
+or pushes a header word only while the FIFO has room for four more words, and chooses a
+channel only while the side FIFO has room for one more record (it holds four), so neither ever
 overflows; a full FIFO (grant withheld) holds the readout, which holds the frozen ring, which
 makes the following triggers lost (counted). Nothing is lost silently.
 

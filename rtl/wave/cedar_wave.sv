@@ -288,20 +288,21 @@ module cedar_wave #(
   // ---------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------
-  // One record at a time on the word stream, each exactly rec_len words long.
-  logic [cedar_pkg::REC_LEN_W-1:0] stream_left_q;
-  logic                            rec_take;
-  assign rec_take = rec_valid && rec_ready;
+  // One record at a time on the word stream, each exactly rec_len words long (a shadow count
+  // kept only for these checks).
+  logic [cedar_pkg::REC_LEN_W-1:0] chk_stream_left_q;
+  logic                            chk_rec_take;
+  assign chk_rec_take = rec_valid && rec_ready;
   always_ff @(posedge clk_i or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
-      stream_left_q <= '0;
-    end else if (rec_take) begin
-      stream_left_q <= rec_first ? rec_len - cedar_pkg::REC_LEN_W'(1) :
-          stream_left_q - cedar_pkg::REC_LEN_W'(1);
+      chk_stream_left_q <= '0;
+    end else if (chk_rec_take) begin
+      chk_stream_left_q <= rec_first ? rec_len - cedar_pkg::REC_LEN_W'(1) :
+          chk_stream_left_q - cedar_pkg::REC_LEN_W'(1);
     end
   end
   assert property (@(posedge clk_i) disable iff (!rst_sync_n)
-                   rec_valid |-> rec_first == (stream_left_q == '0))
+                   rec_valid |-> rec_first == (chk_stream_left_q == '0))
   else $error("cedar_wave: word stream record boundary out of place");
   assert property (@(posedge clk_i) disable iff (!rst_sync_n)
                    rec_valid && rec_first |-> rec_len > cedar_pkg::REC_LEN_W'(TRACE_HEADER_WORDS) &&

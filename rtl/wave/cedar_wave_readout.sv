@@ -294,22 +294,23 @@ module cedar_wave_readout #(
   else $error("cedar_wave_readout: header word and sample word in one cycle");
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> window_i.rows != '0)
   else $error("cedar_wave_readout: empty window");
-  // Every trace pushes exactly its record length: header words, then ceil(W_a / 2) pairs.
-  logic [LEN_W-1:0] words_left_q;
+  // Every trace pushes exactly its record length: header words, then ceil(W_a / 2) pairs
+  // (a shadow count kept only for these checks).
+  logic [LEN_W-1:0] chk_words_left_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      words_left_q <= '0;
+      chk_words_left_q <= '0;
     end else if (choose_take) begin
-      words_left_q <= info_o.len;
+      chk_words_left_q <= info_o.len;
     end else if (push_valid_o) begin
-      words_left_q <= words_left_q - LEN_W'(1);
+      chk_words_left_q <= chk_words_left_q - LEN_W'(1);
     end
   end
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_o |-> words_left_q != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_o |-> chk_words_left_q != '0)
   else $error("cedar_wave_readout: more words than the record length");
   // The previous trace's last word may be pushed in the cycle that chooses the next.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   choose_take |-> words_left_q == LEN_W'(push_valid_o))
+                   choose_take |-> chk_words_left_q == LEN_W'(push_valid_o))
   else $error("cedar_wave_readout: trace chosen before the previous one was complete");
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_o |-> !$isunknown(push_word_o))
   else $error("cedar_wave_readout: unknown word pushed");

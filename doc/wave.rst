@@ -192,8 +192,9 @@ edge):
 ===== ===========================================================================================
 cycle action
 ===== ===========================================================================================
-1     row ``n`` written into the live ring (if any) at address ``live count mod 256``;
-      self-trigger comparators on row ``n``; low half of ``n - L``
+1     row ``n`` written into the live ring (if any) at address ``k mod 256``, ``k`` the rows
+      written into it since it became live; self-trigger comparators on row ``n``; low half
+      of ``n - L``
 2     trigger sources of row ``n`` resolved (below); high half of ``n - L``
 3     *decision of row* ``n``: accept or lose, window placement, freeze, ring hand-over
 ===== ===========================================================================================

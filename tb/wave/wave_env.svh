@@ -54,6 +54,10 @@ class wave_env;
   bit counters_exact;  // register reads of status and counters are compared exactly
   bit reg_monitor_on;
   bit verbose;
+  // 0 where another bench drives reset, strobe and the sample bus (system bench): the
+  // source stays idle and note_reset() follows that bench's resets.
+  bit own_pins;
+  bit keep_traces;  // keep every checked trace in `seen`
 
   // ---- state ----
   longint unsigned cycle;  // rising edges since start, as the SRAM model counts them
@@ -77,6 +81,18 @@ class wave_env;
   int unsigned irq_rises;
   int unsigned irq_at_reset;
   bit irq_q;
+
+  // One trace as checked, for system checks.
+  typedef struct {
+    int unsigned channel;
+    longint unsigned trig_ts;
+    longint unsigned first_row;
+    int unsigned rows;
+    int unsigned sources;
+    int unsigned self_hits;
+    int unsigned samples[cedar_pkg::BLOCK_WORDS];
+  } seen_trace_t;
+  seen_trace_t seen[$];
 
   // ---- statistics ----
   int unsigned blocks_checked;
@@ -123,6 +139,8 @@ class wave_env;
     drops_allowed = 1'b0;
     counters_exact = 1'b0;
     reg_monitor_on = 1'b1;
+    own_pins = 1'b1;
+    keep_traces = 1'b0;
     verbose = $test$plusargs("wave_verbose");
     cycle = 0;
     in_reset = 1'b1;
@@ -158,19 +176,38 @@ class wave_env;
 
   // ---- start, reset ----
   task start();
-    pins.rst_n = 1'b1;
-    #0.001;
-    pins.rst_n   = 1'b0;
-    pins.trigger = 1'b0;
+    if (own_pins) begin
+      pins.rst_n = 1'b1;
+      #0.001;
+      pins.rst_n   = 1'b0;
+      pins.trigger = 1'b0;
+    end
     sram.set_reset(1'b1);
     sram.start();
     consumer.start();
     master.start();
     fork
-      source.run();
+      if (own_pins) source.run();
       edges();
     join_none
   endtask
+
+  // Another bench resets the block: called with 1 before it asserts reset, with 0 after the
+  // release (before the first strobe).
+  function void note_reset(bit active);
+    if (active) begin
+      in_reset = 1'b1;
+      sram.set_reset(1'b1);
+      consumer.reset();
+      sram.write_word(ctrl_base + cedar_pkg::PRODUCER_OFFSET, '0);
+      clear_state();
+      irq_at_reset = irq_rises;
+      resets++;
+    end else begin
+      sram.set_reset(1'b0);
+      in_reset = 1'b0;
+    end
+  endfunction
 
   // Reset asserted and released between clock edges, as from a pad. With garbage set, the
   // sample bus and the trigger carry random values while reset is held.
@@ -623,6 +660,20 @@ class wave_env;
       int unsigned dropped_window = cwm_dpi_trace_window(model, 0);
       if (window_skipped.exists(dropped_window)) window_skipped[dropped_window]++;
       cwm_dpi_trace_pop(model);
+    end
+    if (keep_traces) begin
+      seen_trace_t kept;
+      kept.channel = channel;
+      kept.trig_ts = cwm_dpi_trace_ts(model, skip);
+      kept.first_row = first_row;
+      kept.rows = rows;
+      kept.sources = word0[18:16];
+      kept.self_hits = word0[15:0];
+      for (int unsigned index = 0; index < rows; index++) begin
+        bit [31:0] got = blk.words[offset+cedar_wave_pkg::TRACE_HEADER_WORDS+index/2];
+        kept.samples[index] = (index % 2 == 1) ? (got >> 16) & 32'h3FFF : got & 32'h3FFF;
+      end
+      seen.push_back(kept);
     end
     traces_dropped += skip;
     dropped_since_reset += skip;

@@ -84,12 +84,13 @@ ring_blocks         8            power of two, 1 .. 256                         
 poll_interval       256          1 .. 65535                                         cycles
 irq_pulse_cycles    16           1 .. 255                                           cycles
 flush_timeout       0            0 (off) or 1 .. 2^32-1                             periods
-fifo_words          64           32, 64 or 128                                      words
+fifo_words          256          256 or 512                                         words
 =================== ============ ================================================== ==========
 
 The control area and the ring must not overlap each other or any other block's areas.
-``fifo_words`` is the depth of the word FIFO between readout and block writer; 64 absorbs a
-block change of the writer without stalling the readout (see the readout target).
+``fifo_words`` is the depth of the word FIFO between readout and block writer (two
+``fakeregfile_128x64`` macros at 256): it holds the longest trace (133 words) whole, with room
+for a block change of the writer behind it (see the readout target).
 
 Register map
 ------------
@@ -324,15 +325,16 @@ side FIFO of record information). When every selected channel is done the ring i
 live at once, if no ring is live).
 
 Per trace the readout spends one cycle choosing the channel, five cycles pushing the header,
-``W_a`` cycles reading rows and one cycle letting the last pair reach the FIFO. It reads a row
-or pushes a header word only while the FIFO has room for four more words, and chooses a
-channel only while the side FIFO has room for one more record (it holds four), so neither ever
-overflows; a full FIFO (grant withheld) holds the readout, which holds the frozen ring, which
-makes the following triggers lost (counted). Nothing is lost silently.
+``W_a`` cycles reading rows and one cycle letting the last pair reach the FIFO. It chooses a
+channel only when the word FIFO has room for the whole trace and the side FIFO for one more
+record (it holds four); the chosen trace is then pushed without a stop, so neither FIFO ever
+overflows and no trace is ever left half pushed. Without room (grant withheld) the choice
+waits, which holds the frozen ring, which makes the following triggers lost (counted). Nothing
+is lost silently.
 
 *Drops.* If the block writer reports its ring full (``ring_full_o``, the payload computer has
-not consumed blocks) in the cycle that chooses a channel, that channel's trace is dropped
-whole: ``DROPPED`` counts it, the readout goes to the next channel in the next cycle, and the
+not consumed blocks) in a cycle that chooses a channel, a waiting one included, that channel's
+trace is dropped whole: ``DROPPED`` counts it, the readout goes to the next channel in the next cycle, and the
 next trace handed over carries the gap flag and the drop count. So a stalled consumer never
 stops capture; a withheld grant only slows it.
 
@@ -360,8 +362,8 @@ total                                                       4,215
 A trace of 256 samples is 133 words, so a block takes seven traces (931 words, 85 padding).
 When the eighth does not fit the writer pads, writes the header and the producer index and
 checks the next slot, about 100 cycles without taking words; the readout meanwhile pushes at
-most one word every two row reads, about 50 words, which the 64-word FIFO holds, so the row
-reads never stop. The writer then drains the FIFO at one word per cycle, faster than the
+most one word every two row reads, about 50 words, and the FIFO still has room for the next
+whole trace, so the row reads never stop. The writer then drains the FIFO at one word per cycle, faster than the
 readout fills it. The row reads themselves (16 x 256 = 4,096 cycles, one row per cycle) are
 the floor of any readout that reads a one-port ring channel by channel.
 

@@ -14,8 +14,8 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-# The two history rings are fakeram7_256x256 macros; the word FIFO maps to fakeregfile_128x64
-# only at fifo_words = 128, so both views are given.
+# The two history rings are fakeram7_256x256 macros; the word FIFO (256 x 33 bits by default)
+# is two fakeregfile_128x64 macros.
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
 	$(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \

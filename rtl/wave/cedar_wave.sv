@@ -152,19 +152,19 @@ module cedar_wave #(
       .rd_data_o(rd_data)
   );
 
-  logic             fifo_room;
-  logic             fifo_empty;
-  logic             info_room;
-  logic             push_valid;
-  logic      [31:0] push_word;
-  logic             push_first;
-  logic             info_push;
-  rec_info_t        info;
-  logic             ring_full;
-  logic             flush;
-  logic             flush_pend;
-  logic             trace;
-  logic             drop;
+  logic      [$clog2(int'(CFG.fifo_words) + 1)-1:0] fifo_free;
+  logic                                             fifo_empty;
+  logic                                             info_room;
+  logic                                             push_valid;
+  logic      [                                31:0] push_word;
+  logic                                             push_first;
+  logic                                             info_push;
+  rec_info_t                                        info;
+  logic                                             ring_full;
+  logic                                             flush;
+  logic                                             flush_pend;
+  logic                                             trace;
+  logic                                             drop;
 
   cedar_wave_readout #(
       .CFG(CFG)
@@ -178,7 +178,7 @@ module cedar_wave #(
       .rd_en_o     (rd_en),
       .rd_addr_o   (rd_addr),
       .rd_data_i   (rd_data),
-      .fifo_room_i (fifo_room),
+      .fifo_free_i (fifo_free),
       .fifo_empty_i(fifo_empty),
       .info_room_i (info_room),
       .push_valid_o(push_valid),
@@ -216,7 +216,7 @@ module cedar_wave #(
       .push_first_i(push_first),
       .info_push_i (info_push),
       .info_i      (info),
-      .room_o      (fifo_room),
+      .free_o      (fifo_free),
       .empty_o     (fifo_empty),
       .info_room_o (info_room),
       .rec_valid_o (rec_valid),

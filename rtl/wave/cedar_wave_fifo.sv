@@ -1,39 +1,36 @@
 // cedar_wave_fifo: word FIFO between the readout and the block writer's word stream, on
 // cedar_ram_1r1w with a three-entry prefetch buffer so that the writer can take a word every
 // cycle, and a four-entry FIFO of record side information (length, timestamp, drops) that is
-// popped with each record's first word.
+// popped with each record's first word. free_o (registered) lets the readout start a record
+// only when all of it fits.
 module cedar_wave_fifo #(
     parameter  cedar_wave_pkg::wave_cfg_t CFG   = cedar_wave_pkg::WAVE_CFG_DEFAULT,
     localparam int unsigned               DEPTH = int'(CFG.fifo_words)
 ) (
-    input  logic                                                         clk_i,
-    input  logic                                                         rst_ni,
+    input  logic                                                             clk_i,
+    input  logic                                                             rst_ni,
     // Readout side.
-    input  logic                                                         push_valid_i,
-    input  logic                      [                            31:0] push_word_i,
-    input  logic                                                         push_first_i,
-    input  logic                                                         info_push_i,
-    input  cedar_wave_pkg::rec_info_t                                    info_i,
-    output logic                                                         room_o,
-    output logic                                                         empty_o,
-    output logic                                                         info_room_o,
+    input  logic                                                             push_valid_i,
+    input  logic                      [                                31:0] push_word_i,
+    input  logic                                                             push_first_i,
+    input  logic                                                             info_push_i,
+    input  cedar_wave_pkg::rec_info_t                                        info_i,
+    output logic                      [$clog2(int'(CFG.fifo_words) + 1)-1:0] free_o,
+    output logic                                                             empty_o,
+    output logic                                                             info_room_o,
     // Block writer word stream.
-    output logic                                                         rec_valid_o,
-    output logic                      [                            31:0] rec_word_o,
-    output logic                                                         rec_first_o,
-    output logic                      [        cedar_pkg::REC_LEN_W-1:0] rec_len_o,
-    output cedar_pkg::timestamp_t                                        rec_ts_o,
-    output logic                      [cedar_wave_pkg::DROP_COUNT_W-1:0] rec_drops_o,
-    input  logic                                                         rec_ready_i
+    output logic                                                             rec_valid_o,
+    output logic                      [                                31:0] rec_word_o,
+    output logic                                                             rec_first_o,
+    output logic                      [            cedar_pkg::REC_LEN_W-1:0] rec_len_o,
+    output cedar_pkg::timestamp_t                                            rec_ts_o,
+    output logic                      [    cedar_wave_pkg::DROP_COUNT_W-1:0] rec_drops_o,
+    input  logic                                                             rec_ready_i
 );
 
   localparam int unsigned WIDTH = 33;  // word and first-word mark
   localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
-  // The readout issues a read or a header word only with this much room: at most two words
-  // are in its pipeline and the room flag is one cycle old.
-  localparam int unsigned ROOM_WORDS = 4;
-  localparam logic [LEVEL_W-1:0] ROOM_LEVEL = LEVEL_W'(DEPTH - ROOM_WORDS);
   // As in the staging FIFO: the RAM read is issued from registered occupancy alone and still
   // sustains one pop per cycle.
   localparam int unsigned PREFETCH = 3;
@@ -41,15 +38,16 @@ module cedar_wave_fifo #(
   localparam int unsigned INFO_DEPTH = 4;
   localparam int unsigned INFO_PTR_W = 2;
 
-  if (!(DEPTH == 32 || DEPTH == 64 || DEPTH == 128)) begin : gen_depth_check
-    $error("cedar_wave_fifo: fifo_words must be 32, 64 or 128");
+  // The longest record must fit whole, with room for a block change of the writer behind it.
+  if (!(DEPTH == 256 || DEPTH == 512)) begin : gen_depth_check
+    $error("cedar_wave_fifo: fifo_words must be 256 or 512");
   end
 
   // ---------------------------------------------------------------------------------------
   // Word FIFO
   // ---------------------------------------------------------------------------------------
   logic [ LEVEL_W-1:0] total_q;
-  logic                room_q;
+  logic [ LEVEL_W-1:0] free_q;
   logic                empty_q;
   logic [    ADDR_W:0] ram_count_q;
   logic [  ADDR_W-1:0] ram_wr_ptr_q;
@@ -132,18 +130,18 @@ module cedar_wave_fifo #(
   // Occupancy: both outcomes of the pop from registers, the pop selects.
   logic [LEVEL_W-1:0] total_keep;
   logic [LEVEL_W-1:0] total_shift;
-  logic               room_keep;
-  logic               room_shift;
+  logic [LEVEL_W-1:0] free_keep;
+  logic [LEVEL_W-1:0] free_shift;
 
   assign total_keep  = push_valid_i ? total_q + LEVEL_W'(1) : total_q;
   assign total_shift = push_valid_i ? total_q : total_q - LEVEL_W'(1);
-  assign room_keep   = total_keep <= ROOM_LEVEL;
-  assign room_shift  = total_shift <= ROOM_LEVEL;
+  assign free_keep   = push_valid_i ? free_q - LEVEL_W'(1) : free_q;
+  assign free_shift  = push_valid_i ? free_q : free_q + LEVEL_W'(1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       total_q      <= '0;
-      room_q       <= 1'b1;
+      free_q       <= LEVEL_W'(DEPTH);
       empty_q      <= 1'b1;
       ram_count_q  <= '0;
       ram_wr_ptr_q <= '0;
@@ -152,7 +150,7 @@ module cedar_wave_fifo #(
       pf_count_q   <= '0;
     end else begin
       total_q    <= pop ? total_shift : total_keep;
-      room_q     <= pop ? room_shift : room_keep;
+      free_q     <= pop ? free_shift : free_keep;
       empty_q    <= pop ? (total_shift == '0) : (total_keep == '0);
       inflight_q <= ram_rd_en;
       pf_count_q <= pf_count_d;
@@ -218,7 +216,7 @@ module cedar_wave_fifo #(
     end
   end
 
-  assign room_o      = room_q;
+  assign free_o      = free_q;
   assign empty_o     = empty_q;
   assign info_room_o = (32'(info_count_q) < INFO_DEPTH);
   assign rec_valid_o = (pf_count_q != '0);
@@ -242,8 +240,8 @@ module cedar_wave_fifo #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    32'(total_q) == 32'(ram_count_q) + 32'(inflight_q) + 32'(pf_count_q))
   else $error("cedar_wave_fifo: occupancy counters disagree");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) room_q == (total_q <= ROOM_LEVEL))
-  else $error("cedar_wave_fifo: room flag disagrees with occupancy");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(free_q) + 32'(total_q) == DEPTH)
+  else $error("cedar_wave_fifo: free count disagrees with occupancy");
   // A record's first word is never at the head without its side information.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rec_valid_o && rec_first_o |-> info_count_q != '0)

@@ -14,7 +14,7 @@ package cedar_wave_pkg;
     logic [15:0]           poll_interval;     // cycles between consumer-index reads, >= 1
     logic [7:0]            irq_pulse_cycles;  // interrupt pulse length, 1..255
     logic [31:0]           flush_timeout;     // sample periods; 0 disables
-    logic [7:0]            fifo_words;        // word FIFO depth: 32, 64 or 128
+    logic [9:0]            fifo_words;        // word FIFO depth: 256 or 512
   } wave_cfg_t;
 
   localparam wave_cfg_t WAVE_CFG_DEFAULT = '{
@@ -25,7 +25,7 @@ package cedar_wave_pkg;
       poll_interval: 16'd256,
       irq_pulse_cycles: 8'd16,
       flush_timeout: 32'd0,
-      fifo_words: 8'd64
+      fifo_words: 10'd256
   };
 
   // ---------------------------------------------------------------------------------------

@@ -1,40 +1,41 @@
 // cedar_wave_readout: turns the frozen ring's window into one trace record per selected
 // channel: header words, then the channel's samples of every window row, two per word, into
-// the word FIFO. One row read per cycle; the RAM output is registered before pairing. A trace
-// due while the block writer's ring is full is dropped whole and counted.
+// the word FIFO. A trace starts only when the FIFO has room for all of it and then runs without
+// a stop, one row read per cycle; the RAM output is registered before pairing. A trace due
+// while the block writer's ring is full is dropped whole and counted.
 module cedar_wave_readout #(
     parameter  cedar_wave_pkg::wave_cfg_t CFG      = cedar_wave_pkg::WAVE_CFG_DEFAULT,
     localparam int unsigned               CHANNELS = int'(CFG.channels),
     localparam int unsigned               ROW_W    = CHANNELS * cedar_pkg::SAMPLE_W
 ) (
-    input  logic                                                       clk_i,
-    input  logic                                                       rst_ni,
+    input  logic                                                             clk_i,
+    input  logic                                                             rst_ni,
     // Window of the ring handed over by the ring control.
-    input  logic                                                       start_i,
-    input  cedar_wave_pkg::window_t                                    window_i,
-    output logic                                                       done_o,
-    output logic                                                       busy_o,
+    input  logic                                                             start_i,
+    input  cedar_wave_pkg::window_t                                          window_i,
+    output logic                                                             done_o,
+    output logic                                                             busy_o,
     // Reads of the ring being read; data one cycle after the read.
-    output logic                                                       rd_en_o,
-    output logic                      [cedar_wave_pkg::ROW_ADDR_W-1:0] rd_addr_o,
-    input  logic                      [                     ROW_W-1:0] rd_data_i,
-    // Word FIFO: room for four more words (registered), empty; record side information.
-    input  logic                                                       fifo_room_i,
-    input  logic                                                       fifo_empty_i,
-    input  logic                                                       info_room_i,
-    output logic                                                       push_valid_o,
-    output logic                      [                          31:0] push_word_o,
-    output logic                                                       push_first_o,
-    output logic                                                       info_push_o,
-    output cedar_wave_pkg::rec_info_t                                  info_o,
+    output logic                                                             rd_en_o,
+    output logic                      [      cedar_wave_pkg::ROW_ADDR_W-1:0] rd_addr_o,
+    input  logic                      [                           ROW_W-1:0] rd_data_i,
+    // Word FIFO: free words (registered), empty; record side information.
+    input  logic                      [$clog2(int'(CFG.fifo_words) + 1)-1:0] fifo_free_i,
+    input  logic                                                             fifo_empty_i,
+    input  logic                                                             info_room_i,
+    output logic                                                             push_valid_o,
+    output logic                      [                                31:0] push_word_o,
+    output logic                                                             push_first_o,
+    output logic                                                             info_push_o,
+    output cedar_wave_pkg::rec_info_t                                        info_o,
     // Block writer: ring full, flush.
-    input  logic                                                       ring_full_i,
-    input  logic                                                       flush_req_i,
-    output logic                                                       flush_o,
-    output logic                                                       flush_pend_o,
+    input  logic                                                             ring_full_i,
+    input  logic                                                             flush_req_i,
+    output logic                                                             flush_o,
+    output logic                                                             flush_pend_o,
     // Counter events.
-    output logic                                                       trace_o,
-    output logic                                                       drop_o
+    output logic                                                             trace_o,
+    output logic                                                             drop_o
 );
 
   import cedar_wave_pkg::*;
@@ -70,6 +71,8 @@ module cedar_wave_readout #(
   logic                         gap_cur_q;
   logic                         flush_pend_q;
   logic                         flush_q;
+  // Record length of the window's traces.
+  logic      [       LEN_W-1:0] trace_len_q;
 
   // ---------------------------------------------------------------------------------------
   // Channel choice: the lowest remaining channel
@@ -95,9 +98,12 @@ module cedar_wave_readout #(
 
   assign choose_done = (state_q == RD_CHOOSE) && (remaining_q == '0);
   assign choose_drop = (state_q == RD_CHOOSE) && (remaining_q != '0) && ring_full_i;
-  assign choose_take = (state_q == RD_CHOOSE) && (remaining_q != '0) && !ring_full_i && info_room_i;
-  assign header_push = (state_q == RD_HEADER) && fifo_room_i;
-  assign row_read = (state_q == RD_ROWS) && fifo_room_i;
+  // The whole trace is reserved in the FIFO when it starts: the trace never stops half pushed,
+  // so the next choice, and with it the ring-full drop, always comes.
+  assign choose_take = (state_q == RD_CHOOSE) && (remaining_q != '0) && !ring_full_i &&
+      info_room_i && (32'(fifo_free_i) >= 32'(trace_len_q));
+  assign header_push = (state_q == RD_HEADER);
+  assign row_read = (state_q == RD_ROWS);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -107,6 +113,7 @@ module cedar_wave_readout #(
       channel_q   <= '0;
       hdr_idx_q   <= '0;
       rd_addr_q   <= '0;
+      trace_len_q <= '0;
       rows_left_q <= '0;
       second_q    <= 1'b0;
       drops_q     <= '0;
@@ -118,6 +125,7 @@ module cedar_wave_readout #(
           if (start_i) begin
             win_q       <= window_i;
             remaining_q <= window_i.chan_mask;
+            trace_len_q <= LEN_W'(TRACE_HEADER_WORDS) + LEN_W'((window_i.rows + WIN_W'(1)) >> 1);
             state_q     <= RD_CHOOSE;
           end
         end
@@ -254,7 +262,7 @@ module cedar_wave_readout #(
 
   // Record side information, pushed when the trace is chosen, before its first word.
   assign info_push_o = choose_take;
-  assign info_o.len = LEN_W'(TRACE_HEADER_WORDS) + LEN_W'((win_q.rows + WIN_W'(1)) >> 1);
+  assign info_o.len = trace_len_q;
   assign info_o.ts = win_q.trig_ts;
   assign info_o.drops = drops_q;
 

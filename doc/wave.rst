@@ -332,11 +332,13 @@ overflows and no trace is ever left half pushed. Without room (grant withheld) t
 waits, which holds the frozen ring, which makes the following triggers lost (counted). Nothing
 is lost silently.
 
-*Drops.* If the block writer reports its ring full (``ring_full_o``, the payload computer has
-not consumed blocks) in a cycle that chooses a channel, a waiting one included, that channel's
-trace is dropped whole: ``DROPPED`` counts it, the readout goes to the next channel in the next cycle, and the
-next trace handed over carries the gap flag and the drop count. So a stalled consumer never
-stops capture; a withheld grant only slows it.
+*Drops.* A trace whose choice finds no room, in a cycle before which the block writer has
+reported its ring full (``ring_full_o``: the payload computer has not consumed blocks) in each
+of the last ``RING_FULL_HOLD`` (64) cycles, is dropped whole: ``DROPPED`` counts it, the
+readout goes to the next channel in the next cycle, and the next trace handed over carries the
+gap flag and the drop count. Traces that fit wait in the FIFO until the ring has a slot. So a
+stalled consumer never stops capture, while a withheld grant, a block change or the short
+consumer-index read of a writer whose cached index merely looks full only delays the choice.
 
 The block writer runs with ``block_type`` = ``BLOCK_TYPE_WAVE``, ``max_record_words`` = 133,
 no stream source, and ``CFG``'s ring, poll, interrupt and flush-timeout fields. Its flush is

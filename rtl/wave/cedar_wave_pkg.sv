@@ -64,6 +64,11 @@ package cedar_wave_pkg;
   localparam int unsigned TFLAG_SHORT = 1;
   localparam int unsigned TFLAG_GAP = 2;
   localparam int unsigned LOST_COUNT_W = 16;
+  // Cycles the block writer must have reported its ring full before a trace that does not fit
+  // in the word FIFO is dropped: longer than the consumer-index read the writer makes when its
+  // cached index merely looks full.
+  localparam int unsigned RING_FULL_HOLD = 64;
+  localparam int unsigned RING_FULL_CNT_W = 7;
   localparam int unsigned DROP_COUNT_W = 16;
 
   // Everything the readout needs of one window, fixed at its trigger decision.

@@ -1,8 +1,8 @@
 // cedar_wave_readout: turns the frozen ring's window into one trace record per selected
 // channel: header words, then the channel's samples of every window row, two per word, into
 // the word FIFO. A trace starts only when the FIFO has room for all of it and then runs without
-// a stop, one row read per cycle; the RAM output is registered before pairing. A trace due
-// while the block writer's ring is full is dropped whole and counted.
+// a stop, one row read per cycle; the RAM output is registered before pairing. A trace that
+// finds no room while the block writer waits for a ring slot is dropped whole and counted.
 module cedar_wave_readout #(
     parameter  cedar_wave_pkg::wave_cfg_t CFG      = cedar_wave_pkg::WAVE_CFG_DEFAULT,
     localparam int unsigned               CHANNELS = int'(CFG.channels),
@@ -97,11 +97,30 @@ module cedar_wave_readout #(
   logic row_read;
 
   assign choose_done = (state_q == RD_CHOOSE) && (remaining_q == '0);
-  assign choose_drop = (state_q == RD_CHOOSE) && (remaining_q != '0) && ring_full_i;
-  // The whole trace is reserved in the FIFO when it starts: the trace never stops half pushed,
-  // so the next choice, and with it the ring-full drop, always comes.
-  assign choose_take = (state_q == RD_CHOOSE) && (remaining_q != '0) && !ring_full_i &&
-      info_room_i && (32'(fifo_free_i) >= 32'(trace_len_q));
+  // A trace starts only when the FIFO has room for all of it (and the side FIFO for its
+  // information): it is never left half pushed, so the next choice always comes. A trace that
+  // does not fit while the writer has waited for a ring slot for RING_FULL_HOLD cycles is
+  // dropped, so a consumer that stops never stops capture; a short wait for a slot (a stale
+  // consumer index) or a withheld grant only delays the choice.
+  logic                       room;
+  logic [RING_FULL_CNT_W-1:0] full_count_q;
+  logic                       stalled;
+
+  assign room = info_room_i && (32'(fifo_free_i) >= 32'(trace_len_q));
+  assign stalled = (full_count_q == RING_FULL_CNT_W'(RING_FULL_HOLD));
+  assign choose_drop = (state_q == RD_CHOOSE) && (remaining_q != '0) && !room && stalled;
+  assign choose_take = (state_q == RD_CHOOSE) && (remaining_q != '0) && room;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_count_q <= '0;
+    end else if (!ring_full_i) begin
+      full_count_q <= '0;
+    end else if (!stalled) begin
+      full_count_q <= full_count_q + RING_FULL_CNT_W'(1);
+    end
+  end
+
   assign header_push = (state_q == RD_HEADER);
   assign row_read = (state_q == RD_ROWS);
 

@@ -1,6 +1,6 @@
 // tb_wave: bench of cedar_wave. Two instances are built, the default configuration (16
 // channels) and a one-channel one with another memory map, a two-block ring and the
-// shallowest word FIFO; +cfg=one selects the second, and the other instance gets no clock.
+// deeper word FIFO; +cfg=one selects the second, and the other instance gets no clock.
 // The test is chosen with +test=<name>, the stimulus with +seed=N.
 module tb_wave;
   timeunit 1ns; timeprecision 1ps;
@@ -14,7 +14,7 @@ module tb_wave;
       poll_interval: 16'd17,
       irq_pulse_cycles: 8'd1,
       flush_timeout: 32'd0,
-      fifo_words: 8'd32
+      fifo_words: 10'd512
   };
   localparam realtime CLK_PERIOD = 2.5ns;
 

@@ -99,6 +99,9 @@ class wave_env;
   int unsigned traces_checked;
   longint unsigned samples_checked;
   int unsigned traces_dropped;
+  int unsigned lost_flag_traces;  // traces seen with the lost flag
+  int unsigned short_flag_traces;
+  int unsigned gap_flag_traces;
   int unsigned traces_since_reset;  // what TRACES and DROPPED count: since the last reset
   int unsigned dropped_since_reset;
   int unsigned windows_frozen;
@@ -681,6 +684,9 @@ class wave_env;
     cwm_dpi_trace_pop(model);
     traces_checked++;
     traces_since_reset++;
+    if (word0[24+cedar_wave_pkg::TFLAG_LOST]) lost_flag_traces++;
+    if (word0[24+cedar_wave_pkg::TFLAG_SHORT]) short_flag_traces++;
+    if (word0[24+cedar_wave_pkg::TFLAG_GAP]) gap_flag_traces++;
     if (window_seen.exists(window)) begin
       window_seen[window]++;
       if (window_seen[window] + window_skipped[window] == window_traces[window] && row_cycle.exists(
@@ -809,6 +815,7 @@ class wave_env;
       fail($sformatf(
            "%0d ring words written that belong to no exposed block", consumer.unexposed_words()));
     consumer.final_check();
+    check_write_areas();
     counters_exact = 1'b1;
     for (int addr = cedar_wave_pkg::REG_ACCEPTED; addr <= cedar_wave_pkg::REG_DEAD; addr++) begin
       reg_read(8'(addr), data);
@@ -842,15 +849,26 @@ class wave_env;
     print_figures();
   endtask
 
+  // The block writes only its ring and its producer index.
+  function void check_write_areas();
+    longint unsigned ring_end = longint'(ring_base) + 64'(cedar_pkg::BLOCK_WORDS) * ring_blocks;
+    cedar_addr_t producer = ctrl_base + cedar_pkg::PRODUCER_OFFSET;
+    foreach (sram.write_log[index]) begin
+      cedar_addr_t addr = sram.write_log[index].addr;
+      if (addr != producer && (longint'(addr) < longint'(ring_base) || longint'(addr) >= ring_end))
+        fail($sformatf("write to %06h, outside the ring and the producer index", addr));
+    end
+  endfunction
+
   function void print_figures();
     $display(
         "%s: rows %0d, windows frozen %0d, released %0d; triggers accepted %0d lost %0d short %0d; dead periods %0d",
         name, rows_captured, windows_frozen, releases, accepted_total, lost_total, short_total,
         dead_total);
     $display(
-        "%s: traces checked %0d (samples %0d), dropped %0d; blocks %0d (padded %0d); ring-state checks %0d",
-        name, traces_checked, samples_checked, traces_dropped, blocks_checked, padded_blocks,
-        state_checks);
+        "%s: traces checked %0d (samples %0d; flags: lost %0d, short %0d, gap %0d), dropped %0d; blocks %0d (padded %0d); ring-state checks %0d",
+        name, traces_checked, samples_checked, lost_flag_traces, short_flag_traces,
+        gap_flag_traces, traces_dropped, blocks_checked, padded_blocks, state_checks);
     $display(
         "%s: register writes %0d reads %0d slverr %0d; memory writes %0d reads %0d, grant withheld %0d cycles; resets %0d; cycles %0d",
         name, reg_writes, reg_reads, reg_errors, sram.write_count, sram.read_count,

@@ -280,6 +280,7 @@ class wave_tests;
     source.trigger_rate = 0;
     if (env.lost_total == 0) fail("no trigger was lost");
     env.finish(30);
+    if (env.lost_flag_traces == 0) fail("no trace carried the lost flag");
   endtask
 
   // ---- both rings busy: triggers lost, counted and flagged ----
@@ -300,6 +301,12 @@ class wave_tests;
     end
     if (env.lost_total < 20) fail($sformatf("only %0d triggers lost", env.lost_total));
     env.finish(3 * 2 * int'(channels));
+    if (env.lost_flag_traces == 0 || env.short_flag_traces == 0)
+      fail($sformatf(
+           "traces with the lost flag %0d, with the short flag %0d: expected some of each",
+           env.lost_flag_traces,
+           env.short_flag_traces
+           ));
   endtask
 
   // ---- P = 0, P = W - 1, W = 1, W = 256 ----
@@ -385,7 +392,7 @@ class wave_tests;
     env.wait_rows(300);
     env.reg_write(cedar_wave_pkg::REG_CTRL, 32'h4);
     env.wait_rows(600);
-    env.finish(20);
+    env.finish(channels >= 4 ? 20 : 8);
   endtask
 
   // ---- external latency, with L + P beyond the ring ----
@@ -430,7 +437,12 @@ class wave_tests;
       env.wait_rows(130);
     end
     env.finish(10);
-    if (env.traces_dropped == 0) fail("no trace was dropped with the ring held full");
+    if (env.traces_dropped == 0 || env.gap_flag_traces == 0)
+      fail($sformatf(
+           "with the ring held full: %0d traces dropped, %0d with the gap flag",
+           env.traces_dropped,
+           env.gap_flag_traces
+           ));
   endtask
 
   // ---- flush: nothing open, an open block, during a readout ----

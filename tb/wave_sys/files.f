@@ -1,15 +1,5 @@
 -f rtl/sim.f
-rtl/wave/cedar_wave_pkg.sv
-rtl/cedar_ram_1rw.sv
-rtl/wave/cedar_wave_capture.sv
-rtl/wave/cedar_wave_self_trig.sv
-rtl/wave/cedar_wave_ctrl.sv
-rtl/wave/cedar_wave_rings.sv
-rtl/wave/cedar_wave_readout.sv
-rtl/wave/cedar_wave_fifo.sv
-rtl/wave/cedar_wave_regs.sv
-rtl/wave/cedar_wave.sv
-rtl/sim/fakeram7_256x256.sv
+-f rtl/wave/sim.f
 +incdir+tb/common
 +incdir+tb/top
 +incdir+tb/wave

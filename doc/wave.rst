@@ -120,7 +120,7 @@ address name            type contents
                              ``C`` read 0; reset 0
 0x07    ``STATUS``      RO   1:0 ring 0 state, 3:2 ring 1 state (0 free, 1 live,
                              2 frozen, 3 being read), 4 window armed, 5 readout busy,
-                             6 block writer ring full, 7 flush pending
+                             6 block writer ring full, 7 flush pending or in progress
 0x08    ``ACCEPTED``    RO   triggers accepted
 0x09    ``LOST``        RO   triggers lost
 0x0A    ``SHORT``       RO   triggers accepted with a short pre-trigger
@@ -343,7 +343,10 @@ consumer-index read of a writer whose cached index merely looks full only delays
 The block writer runs with ``block_type`` = ``BLOCK_TYPE_WAVE``, ``max_record_words`` = 133,
 no stream source, and ``CFG``'s ring, poll, interrupt and flush-timeout fields. Its flush is
 ``CMD`` bit 1: the request is held until the readout is idle and the word FIFO empty, then
-passed to the writer, which closes the open block (padded) and exposes it.
+passed to the writer, which closes the open block (padded) and exposes it. Until the writer
+reports the flush done (``flush_done_o``) the readout starts no trace, so the flush closes the
+block it was asked for; a frozen ring meanwhile waits, and its traces may be dropped by the
+rule above. A flush requested during one in progress is passed on after it.
 
 Readout target
 --------------

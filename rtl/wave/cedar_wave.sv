@@ -162,6 +162,7 @@ module cedar_wave #(
   rec_info_t                                        info;
   logic                                             ring_full;
   logic                                             flush;
+  logic                                             flush_done;
   logic                                             flush_pend;
   logic                                             trace;
   logic                                             drop;
@@ -189,6 +190,7 @@ module cedar_wave #(
       .ring_full_i (ring_full),
       .flush_req_i (flush_req),
       .flush_o     (flush),
+      .flush_done_i(flush_done),
       .flush_pend_o(flush_pend),
       .trace_o     (trace),
       .drop_o      (drop)
@@ -228,7 +230,7 @@ module cedar_wave #(
       .rec_ready_i (rec_ready)
   );
 
-  // verilator lint_off PINCONNECTEMPTY  // no stream mode; flush completion is not needed
+  // verilator lint_off PINCONNECTEMPTY  // no stream mode
   cedar_block_writer #(
       .WCFG (WCFG),
       .req_t(req_t),
@@ -248,7 +250,7 @@ module cedar_wave #(
       .stream_start_i (1'b0),
       .stream_blocks_i(32'd0),
       .flush_req_i    (flush),
-      .flush_done_o   (),
+      .flush_done_o   (flush_done),
       .streaming_o    (),
       .ring_full_o    (ring_full),
       .block_exposed_o(block_exposed),

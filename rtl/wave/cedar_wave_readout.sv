@@ -32,6 +32,7 @@ module cedar_wave_readout #(
     input  logic                                                             ring_full_i,
     input  logic                                                             flush_req_i,
     output logic                                                             flush_o,
+    input  logic                                                             flush_done_i,
     output logic                                                             flush_pend_o,
     // Counter events.
     output logic                                                             trace_o,
@@ -71,6 +72,8 @@ module cedar_wave_readout #(
   logic                         gap_cur_q;
   logic                         flush_pend_q;
   logic                         flush_q;
+  // From the flush passed on until the writer reports it done: no trace is started.
+  logic                         flush_busy_q;
   // Record length of the window's traces.
   logic      [       LEN_W-1:0] trace_len_q;
 
@@ -98,7 +101,8 @@ module cedar_wave_readout #(
 
   assign choose_done = (state_q == RD_CHOOSE) && (remaining_q == '0);
   // A trace starts only when the FIFO has room for all of it (and the side FIFO for its
-  // information): it is never left half pushed, so the next choice always comes. A trace that
+  // information), and not while a flush is in progress, so the writer's flush closes the block
+  // it was meant for; a trace is never left half pushed, so the next choice always comes. A trace that
   // does not fit while the writer has waited for a ring slot for RING_FULL_HOLD cycles is
   // dropped, so a consumer that stops never stops capture; a short wait for a slot (a stale
   // consumer index) or a withheld grant only delays the choice.
@@ -106,7 +110,7 @@ module cedar_wave_readout #(
   logic [RING_FULL_CNT_W-1:0] full_count_q;
   logic                       stalled;
 
-  assign room = info_room_i && (32'(fifo_free_i) >= 32'(trace_len_q));
+  assign room = info_room_i && (32'(fifo_free_i) >= 32'(trace_len_q)) && !flush_busy_q;
   assign stalled = (full_count_q == RING_FULL_CNT_W'(RING_FULL_HOLD));
   assign choose_drop = (state_q == RD_CHOOSE) && (remaining_q != '0) && !room && stalled;
   assign choose_take = (state_q == RD_CHOOSE) && (remaining_q != '0) && room;
@@ -288,17 +292,22 @@ module cedar_wave_readout #(
   // ---------------------------------------------------------------------------------------
   // Flush: passed to the writer once the readout is idle and every word has been taken
   // ---------------------------------------------------------------------------------------
+  logic flush_go;
+  assign flush_go = flush_pend_q && !flush_busy_q && state_q == RD_IDLE && !start_i &&
+      fifo_empty_i && !s2_valid_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flush_pend_q <= 1'b0;
       flush_q      <= 1'b0;
+      flush_busy_q <= 1'b0;
     end else begin
-      flush_q <= 1'b0;
-      if (flush_pend_q && state_q == RD_IDLE && !start_i && fifo_empty_i && !s2_valid_q) begin
-        flush_pend_q <= 1'b0;
-        flush_q      <= 1'b1;
-      end else if (flush_req_i) begin
-        flush_pend_q <= 1'b1;
+      flush_q      <= flush_go;
+      flush_pend_q <= (flush_pend_q && !flush_go) || flush_req_i;
+      if (flush_go) begin
+        flush_busy_q <= 1'b1;
+      end else if (flush_done_i) begin
+        flush_busy_q <= 1'b0;
       end
     end
   end
@@ -308,7 +317,7 @@ module cedar_wave_readout #(
   assign done_o       = choose_done;
   assign busy_o       = (state_q != RD_IDLE);
   assign flush_o      = flush_q;
-  assign flush_pend_o = flush_pend_q;
+  assign flush_pend_o = flush_pend_q || flush_busy_q;
   assign trace_o      = choose_take;
   assign drop_o       = choose_drop;
 

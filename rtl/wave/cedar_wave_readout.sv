@@ -101,11 +101,11 @@ module cedar_wave_readout #(
 
   assign choose_done = (state_q == RD_CHOOSE) && (remaining_q == '0);
   // A trace starts only when the FIFO has room for all of it (and the side FIFO for its
-  // information), and not while a flush is in progress, so the writer's flush closes the block
-  // it was meant for; a trace is never left half pushed, so the next choice always comes. A trace that
-  // does not fit while the writer has waited for a ring slot for RING_FULL_HOLD cycles is
-  // dropped, so a consumer that stops never stops capture; a short wait for a slot (a stale
-  // consumer index) or a withheld grant only delays the choice.
+  // information), so it is never left half pushed and the next choice always comes; and not
+  // while a flush is in progress, so the flush closes the block it was asked for. A trace that
+  // finds no room after the writer has waited RING_FULL_HOLD cycles for a ring slot is dropped:
+  // a consumer that stops never stops capture, while a short wait for a slot (a stale consumer
+  // index) or a withheld grant only delays the choice.
   logic                       room;
   logic [RING_FULL_CNT_W-1:0] full_count_q;
   logic                       stalled;

@@ -452,8 +452,11 @@ class wave_env;
     if (req.write) begin
       want_err = cwm_dpi_reg_write(model, addr, req.wdata);
       reg_writes++;
-      if (addr == int'(cedar_wave_pkg::REG_CMD) && req.wdata[cedar_wave_pkg::CMD_FLUSH])
+      if (addr == int'(cedar_wave_pkg::REG_CMD) && req.wdata[cedar_wave_pkg::CMD_FLUSH]) begin
         flushes_requested++;
+        if (verbose)
+          $display("%s @%0d: flush requested (%0d so far)", name, cycle, flushes_requested);
+      end
     end else begin
       want_err = cwm_dpi_reg_read(model, addr, want_data);
       reg_reads++;
@@ -518,6 +521,18 @@ class wave_env;
         if (cwm_dpi_trace_len(model, index) > remaining) next_too_long = 1'b1;
         if (!drops_allowed) break;
       end
+      if (verbose)
+        $display(
+            "%s @%0d: block %0d: %0d records, %0d words free; flushes %0d of %0d used; next longer %0b",
+            name,
+            cycle,
+            blk.block_number,
+            count,
+            remaining,
+            flushes_used,
+            flushes_requested,
+            next_too_long
+        );
       if (flushes_used < flushes_requested && !next_too_long) flushes_used++;
       else if (!next_too_long)
         fail($sformatf(

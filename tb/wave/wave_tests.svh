@@ -65,6 +65,7 @@ class wave_tests;
       "random_init": test_random_init();
       "random_mix": test_random_mix();
       "readout_target": test_readout_target();
+      "sw_phase": test_sw_phase();
       default: fail($sformatf("unknown test '%s'", name));
     endcase
     $display("TEST PASSED");
@@ -538,6 +539,28 @@ class wave_tests;
     end
     source.trigger_rate = 0;
     env.finish(20);
+  endtask
+
+  // ---- software trigger written at every cycle of the sample period ----
+  // With no idle cycles the transfer's ready comes two edges after it starts; the trigger row
+  // is the first whose cycle 2 comes after the ready cycle, so each phase is pinned.
+  task test_sw_phase();
+    env.master.idle_max = 0;
+    source.randomize_channels(100, 0);
+    setup(3'b010, 0, 1, all_channels());
+    env.wait_rows(10);
+    for (int round = 0; round < 3; round++) begin
+      for (int phase = 0; phase < 8; phase++) begin
+        env.wait_idle();
+        env.wait_rows(2);
+        while (env.since_capture != 1) @(posedge env.pins.clk);
+        env.wait_cycles(phase);
+        env.software_trigger();
+        if (round == 2) env.software_trigger();  // a second one: merged or lost
+        env.wait_rows(3);
+      end
+    end
+    env.finish(16 * channels);
   endtask
 
   // ---- readout target: 16 x 256 window, grant always high ----

@@ -369,7 +369,8 @@ When the eighth does not fit the writer pads, writes the header and the producer
 checks the next slot, about 100 cycles without taking words; the readout meanwhile pushes at
 most one word every two row reads, about 50 words, and the FIFO still has room for the next
 whole trace, so the row reads never stop. The writer then drains the FIFO at one word per
-cycle, faster than the readout fills it. The row reads themselves (16 x 256 = 4,096 cycles, one row per cycle) are
+cycle, faster than the readout fills it. The bench's readout-target test measures 4,215
+cycles, with the shared block writer. The row reads themselves (16 x 256 = 4,096 cycles, one row per cycle) are
 the floor of any readout that reads a one-port ring channel by channel.
 
 Assertions

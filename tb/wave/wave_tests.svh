@@ -66,6 +66,7 @@ class wave_tests;
       "random_mix": test_random_mix();
       "readout_target": test_readout_target();
       "sw_phase": test_sw_phase();
+      "grant_stall": test_grant_stall();
       default: fail($sformatf("unknown test '%s'", name));
     endcase
     $display("TEST PASSED");
@@ -539,6 +540,29 @@ class wave_tests;
     end
     source.trigger_rate = 0;
     env.finish(20);
+  endtask
+
+  // ---- grant withheld for long stretches: the readout waits, the frozen ring stays held,
+  // triggers are lost and counted, and no trace is dropped or cut ----
+  task test_grant_stall();
+    source.randomize_channels(50, 0);
+    env.grant_random(90, 4);
+    setup(3'b011, 20, 100, all_channels());
+    env.wait_rows(120);
+    repeat (3) begin
+      int unsigned lost_before = env.lost_total;
+      env.software_trigger();
+      env.wait_rows(range(90, 200));
+      env.sram.withhold_until = 1'b1;
+      source.trigger_rate = 2000;
+      env.wait_cycles(range(8000, 20000));
+      source.trigger_rate = 0;
+      env.sram.withhold_until = 1'b0;
+      if (env.lost_total == lost_before) fail("no trigger lost while grant was withheld");
+      env.wait_idle();
+    end
+    env.finish(3 * channels);
+    if (env.traces_dropped != 0) fail("traces dropped with the ring not full");
   endtask
 
   // ---- software trigger written at every cycle of the sample period ----

@@ -85,6 +85,34 @@ package cedar_wave_pkg;
     logic [cedar_pkg::MAX_CHANNELS-1:0] chan_mask;
   } window_t;
 
+  // Header words 0, 2 and 4 of a trace record (words 1 and 3 are the timestamp's low half and
+  // the trigger number).
+  typedef struct packed {
+    logic [cedar_pkg::CHANNEL_W-1:0]    channel;
+    logic [3:0]                         flags;      // TFLAG_* bits
+    logic [4:0]                         zero;
+    logic [SRC_W-1:0]                   sources;
+    logic [cedar_pkg::MAX_CHANNELS-1:0] self_hits;
+  } hdr_word0_t;
+
+  typedef struct packed {
+    logic [LOST_COUNT_W-1:0] lost_count;
+    logic [15:0]             ts_high;
+  } hdr_word2_t;
+
+  typedef struct packed {
+    logic [6:0]       zero_high;
+    logic [WIN_W-1:0] rows;
+    logic [7:0]       zero_low;
+    logic [PRE_W-1:0] pre_rows;
+  } hdr_word4_t;
+
+  localparam logic [HDR_WORD_W-1:0] HDR_WORD0 = 3'd0;
+  localparam logic [HDR_WORD_W-1:0] HDR_WORD1 = 3'd1;
+  localparam logic [HDR_WORD_W-1:0] HDR_WORD2 = 3'd2;
+  localparam logic [HDR_WORD_W-1:0] HDR_WORD3 = 3'd3;
+  localparam logic [HDR_WORD_W-1:0] HDR_WORD4 = 3'd4;
+
   // Side information of one record for the block writer's word stream, with its first word.
   typedef struct packed {
     logic [cedar_pkg::REC_LEN_W-1:0] len;
@@ -110,6 +138,17 @@ package cedar_wave_pkg;
   localparam logic [7:0] REG_DEAD = 8'h0D;
   localparam logic [7:0] REG_BLOCKS = 8'h0E;
   localparam logic [7:0] REG_SELF_LEVEL = 8'h20;  // + channel
+  // Layouts of the WINDOW and SELF_LEVEL registers (WINDOW is also header word 4's layout).
+  typedef hdr_word4_t window_reg_t;
+
+  typedef struct packed {
+    logic                           negative;
+    logic                           zero_high;
+    logic [cedar_pkg::SAMPLE_W-1:0] hyst;
+    logic [1:0]                     zero_low;
+    logic [cedar_pkg::SAMPLE_W-1:0] level;
+  } self_level_reg_t;
+
   // CTRL and CMD bits.
   localparam int unsigned CTRL_EXT_EN = 0;
   localparam int unsigned CTRL_SW_EN = 1;

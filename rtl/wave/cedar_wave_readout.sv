@@ -45,8 +45,12 @@ module cedar_wave_readout #(
   localparam int unsigned MAXCH = cedar_pkg::MAX_CHANNELS;
   localparam int unsigned CH_W = cedar_pkg::CHANNEL_W;
   localparam int unsigned LEN_W = cedar_pkg::REC_LEN_W;
-  localparam logic [HDR_WORD_W-1:0] LAST_HDR = HDR_WORD_W'(TRACE_HEADER_WORDS - 1);
+  localparam logic [HDR_WORD_W-1:0] LAST_HDR = HDR_WORD4;
   localparam logic [DROP_COUNT_W-1:0] DROPS_MAX = '1;
+
+  if (int'(HDR_WORD4) != TRACE_HEADER_WORDS - 1) begin : gen_header_check
+    $error("cedar_wave_readout: header word 4 must be the last header word");
+  end
 
   typedef enum logic [2:0] {
     RD_IDLE   = 3'd0,
@@ -267,15 +271,26 @@ module cedar_wave_readout #(
   assign pair_push = s2_valid_q && (s2_second_q || s2_last_q);
   assign pair_word = s2_second_q ? {2'b00, sample_q, 2'b00, hold_q} : {18'd0, sample_q};
 
+  hdr_word0_t word0;
+  hdr_word2_t word2;
+  hdr_word4_t word4;
+
   always_comb begin
+    word0           = '0;
+    word0.channel   = channel_q;
+    word0.flags     = flags;
+    word0.sources   = win_q.sources;
+    word0.self_hits = win_q.self_hits;
+    word2           = '{lost_count: win_q.lost_count, ts_high: win_q.trig_ts[47:32]};
+    word4           = '0;
+    word4.rows      = win_q.rows;
+    word4.pre_rows  = win_q.pre_rows;
     case (hdr_idx_q)
-      3'd0: begin
-        header_word = {channel_q, flags, 5'd0, win_q.sources, win_q.self_hits};
-      end
-      3'd1: header_word = win_q.trig_ts[31:0];
-      3'd2: header_word = {win_q.lost_count, win_q.trig_ts[47:32]};
-      3'd3: header_word = win_q.trig_num;
-      default: header_word = {7'd0, win_q.rows, 8'd0, win_q.pre_rows};
+      HDR_WORD0: header_word = word0;
+      HDR_WORD1: header_word = win_q.trig_ts[31:0];
+      HDR_WORD2: header_word = word2;
+      HDR_WORD3: header_word = win_q.trig_num;
+      default:   header_word = word4;
     endcase
   end
 

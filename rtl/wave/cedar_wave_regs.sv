@@ -80,11 +80,17 @@ module cedar_wave_regs #(
   logic        [    WIN_W-1:0] wr_win;
   logic        [    PRE_W-1:0] wr_pre;
 
-  assign addr   = reg_req_i.addr[cedar_pkg::REG_ADDR_W-1:0];
-  assign wdata  = reg_req_i.wdata;
-  assign setup  = reg_req_i.sel && !reg_req_i.enable;
-  assign wr_win = wdata[24:16];
-  assign wr_pre = wdata[7:0];
+  assign addr  = reg_req_i.addr[cedar_pkg::REG_ADDR_W-1:0];
+  assign wdata = reg_req_i.wdata;
+  assign setup = reg_req_i.sel && !reg_req_i.enable;
+  // verilator lint_off UNUSEDSIGNAL  // the zero fields are ignored on write
+  window_reg_t     wr_window;
+  self_level_reg_t wr_self_level;
+  // verilator lint_on UNUSEDSIGNAL
+  assign wr_window     = wdata;
+  assign wr_self_level = wdata;
+  assign wr_win        = wr_window.rows;
+  assign wr_pre        = wr_window.pre_rows;
 
   always_comb begin
     mapped    = 1'b1;
@@ -99,7 +105,7 @@ module cedar_wave_regs #(
       REG_CTRL: read_data = 32'(ctrl_q);
       REG_CMD: read_data = '0;
       REG_WINDOW: begin
-        read_data = {7'd0, win_q, 8'd0, pre_q};
+        read_data = window_reg_t'{zero_high: '0, rows: win_q, zero_low: '0, pre_rows: pre_q};
         bad_value = (wr_win == '0) || (wr_win > WIN_MAX) || (WIN_W'(wr_pre) >= wr_win);
       end
       REG_CHAN_MASK: read_data = 32'(chan_mask_q);
@@ -124,8 +130,12 @@ module cedar_wave_regs #(
         for (int channel = 0; channel < CHANNELS; channel++) begin
           if (addr == REG_SELF_LEVEL + 8'(channel)) begin
             mapped = 1'b1;
-            read_data = {
-              level_q[channel].negative, 1'b0, level_q[channel].hyst, 2'd0, level_q[channel].level
+            read_data = self_level_reg_t'{
+                negative: level_q[channel].negative,
+                zero_high: 1'b0,
+                hyst: level_q[channel].hyst,
+                zero_low: '0,
+                level: level_q[channel].level
             };
           end
         end
@@ -176,11 +186,11 @@ module cedar_wave_regs #(
   logic [  SAMPLE_W:0] level_plus;
   logic [SAMPLE_W-1:0] wr_rearm;
 
-  assign wr_level   = wdata[SAMPLE_W-1:0];
-  assign wr_hyst    = wdata[16+:SAMPLE_W];
+  assign wr_level   = wr_self_level.level;
+  assign wr_hyst    = wr_self_level.hyst;
   assign level_plus = {1'b0, wr_level} + {1'b0, wr_hyst};
   always_comb begin
-    if (wdata[31]) begin
+    if (wr_self_level.negative) begin
       wr_rearm = level_plus[SAMPLE_W] ? FULL_SCALE : level_plus[SAMPLE_W-1:0];
     end else begin
       wr_rearm = (wr_level > wr_hyst) ? wr_level - wr_hyst : '0;
@@ -216,7 +226,7 @@ module cedar_wave_regs #(
         default: begin
           for (int channel = 0; channel < CHANNELS; channel++) begin
             if (addr == REG_SELF_LEVEL + 8'(channel)) begin
-              level_q[channel].negative <= wdata[31];
+              level_q[channel].negative <= wr_self_level.negative;
               level_q[channel].level    <= wr_level;
               level_q[channel].hyst     <= wr_hyst;
               level_q[channel].rearm    <= wr_rearm;

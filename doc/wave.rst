@@ -41,7 +41,8 @@ unit                        role
 ``cedar_wave_fifo``         word FIFO between readout and block writer, with the record
                             side information
 ``cedar_wave_regs``         register map
-``cedar_ram_1rw``           one-port RAM wrapper (shared)
+``cedar_ram_1rw``           one-port RAM wrapper (shared): the rings
+``cedar_ram_1r1w``          one-read one-write RAM wrapper (shared): the word FIFO
 ``cedar_block_writer``      blocks, ring, exposure, interrupt (shared, :doc:`companions`)
 =========================== ==============================================================
 

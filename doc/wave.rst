@@ -374,6 +374,22 @@ cycle, faster than the readout fills it. The bench's readout-target test measure
 cycles, with the shared block writer. The row reads themselves (16 x 256 = 4,096 cycles, one row per cycle) are
 the floor of any readout that reads a one-port ring channel by channel.
 
+One-port RAM wrapper (``cedar_ram_1rw``)
+-----------------------------------------
+
+``cedar_ram_1rw #(WIDTH, DEPTH)``, shared like the other wrappers (:doc:`overview`,
+wrappers): ports ``en_i``, ``we_i``, ``addr_i``, ``wr_data_i``, ``rd_data_o``. A cycle with
+``en_i`` high writes ``wr_data_i`` (``we_i`` high) or reads (``we_i`` low); read data are on
+``rd_data_o`` one cycle after the read and undefined after a cycle without a read. Arrays of
+at most 4,096 bits are flops; larger ones are ASAP7 ``fakeram7_256x256`` macros (256 words of
+256 bits, one port, no write mask; ports ``clk``, ``ce_in``, ``we_in``, ``addr_in``,
+``wd_in``, ``rd_out``), banked by depth with the bank select registered, data narrower than
+256 bits padded with zeros. The repository carries a simulation model of the macro with its
+real port list, in the simulation file lists only (random contents at start, X on an
+unwritten word where the simulator has X), and a port-only black box for elaboration. Contents
+are not reset. An address at or above ``DEPTH`` is an assertion failure. A ring of 16
+channels is one macro (224 of 256 bits used); a ring of one channel (3,584 bits) is flops.
+
 Assertions
 ----------
 

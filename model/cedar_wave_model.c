@@ -23,28 +23,26 @@ static uint32_t channel_mask(const cwm_model_t *model) {
 cwm_model_t *cwm_new(uint32_t channels, uint32_t ring_blocks, uint32_t ring_base,
                      uint32_t ctrl_base) {
   cwm_model_t *model = (cwm_model_t *)calloc(1, sizeof(cwm_model_t));
-  (void)ctrl_base;
   if (model == NULL) {
     return NULL;
   }
   model->channels = (channels == 0 || channels > CWM_MAX_CHANNELS) ? CWM_MAX_CHANNELS : channels;
-  model->ring_blocks = ring_blocks == 0 ? 1u : ring_blocks;
-  model->ring_base = ring_base;
+  model->packer = cbm_new(ring_blocks == 0 ? 1u : ring_blocks, ring_base, ctrl_base);
+  if (model->packer == NULL ||
+      cbm_set_source(model->packer, CWM_BLOCK_TYPE_WAVE, CWM_TRACE_MAX_WORDS) != 0) {
+    cbm_free(model->packer);
+    free(model);
+    return NULL;
+  }
   cwm_reset(model);
   return model;
-}
-
-static void clear_blocks(cwm_model_t *model) {
-  while (model->block_head != NULL) {
-    cwm_block_pop(model);
-  }
 }
 
 void cwm_free(cwm_model_t *model) {
   if (model == NULL) {
     return;
   }
-  clear_blocks(model);
+  cbm_free(model->packer);
   free(model->traces);
   free(model);
 }
@@ -87,12 +85,7 @@ void cwm_reset(cwm_model_t *model) {
   model->cnt_dead = 0;
   model->trace_head = 0;
   model->trace_tail = 0;
-  clear_blocks(model);
-  model->produced = 0;
-  model->open_used = 0;
-  model->open_count = 0;
-  model->open_drops = 0;
-  model->open_th = 0;
+  cbm_reset(model->packer);
 }
 
 /* ------------------------------------------------------------------------------------- */
@@ -506,89 +499,21 @@ void cwm_trace_pop(cwm_model_t *model) {
 /* Block packing                                                                           */
 /* ------------------------------------------------------------------------------------- */
 
-static void complete_block(cwm_model_t *model, int padded) {
-  cbm_block_t *block = (cbm_block_t *)calloc(1, sizeof(cbm_block_t));
-  uint32_t index;
-  if (block == NULL) {
-    fprintf(stderr, "cedar_wave_model: out of memory\n");
-    exit(1);
-  }
-  for (index = model->open_used; index < CBM_PAYLOAD_WORDS; index++) {
-    model->open_payload[index] = CBM_PAD_WORD;
-  }
-  block->sequence = model->produced;
-  block->address = model->ring_base + CBM_BLOCK_WORDS * (model->produced % model->ring_blocks);
-  block->words[CBM_HDR_MAGIC] = (CBM_MAGIC << 16) | (CBM_HEADER_WORDS << 8) | CWM_BLOCK_TYPE_WAVE;
-  block->words[CBM_HDR_SEQUENCE] = model->produced;
-  block->words[CBM_HDR_COUNT] = model->open_count;
-  block->words[CBM_HDR_FLAGS] =
-      (padded ? CBM_FLAG_PADDED : 0u) | (model->open_drops != 0 ? CBM_FLAG_DROP : 0u);
-  block->words[CBM_HDR_DROPS] = model->open_drops;
-  block->words[CBM_HDR_TS_LOW] = (uint32_t)model->open_th;
-  block->words[CBM_HDR_TS_HIGH] = (uint32_t)(model->open_th >> 32) & 0xFFFFu;
-  memcpy(&block->words[CBM_HEADER_WORDS], model->open_payload,
-         CBM_PAYLOAD_WORDS * sizeof(uint32_t));
-  block->words[CBM_HDR_CRC] = cbm_payload_crc(block->words);
-  block->next = NULL;
-  if (model->block_tail == NULL) {
-    model->block_head = block;
-  } else {
-    model->block_tail->next = block;
-  }
-  model->block_tail = block;
-  model->block_pending++;
-  model->produced++;
-  model->open_used = 0;
-  model->open_count = 0;
-  model->open_drops = 0;
-}
-
 void cwm_pack_record(cwm_model_t *model, const uint32_t *words, uint32_t length, uint64_t ts,
                      uint32_t drops) {
-  uint32_t sum;
-  if (length == 0 || length > CBM_PAYLOAD_WORDS) {
-    return;
-  }
-  if (model->open_count != 0 && length > CBM_PAYLOAD_WORDS - model->open_used) {
-    complete_block(model, 1);
-  }
-  if (model->open_count == 0) {
-    model->open_th = ts & CWM_TS_MASK;
-    model->open_drops = 0;
-  }
-  memcpy(&model->open_payload[model->open_used], words, length * sizeof(uint32_t));
-  model->open_used += length;
-  model->open_count++;
-  sum = model->open_drops + drops;
-  model->open_drops = sum < model->open_drops ? CWM_COUNTER_MAX : sum;
-  if (model->open_used == CBM_PAYLOAD_WORDS) {
-    complete_block(model, 0);
+  if (cbm_record_words(model->packer, words, length, ts, drops) < 0) {
+    fprintf(stderr, "cedar_wave_model: trace record of %u words refused by the packer\n",
+            (unsigned)length);
+    exit(1);
   }
 }
 
-int cwm_pack_close(cwm_model_t *model) {
-  if (model->open_count == 0) {
-    return 0;
-  }
-  complete_block(model, 1);
-  return 1;
-}
+int cwm_pack_close(cwm_model_t *model) { return cbm_close(model->packer); }
 
-uint32_t cwm_block_pending(const cwm_model_t *model) { return model->block_pending; }
+uint32_t cwm_block_pending(const cwm_model_t *model) { return cbm_pending(model->packer); }
 
-const cbm_block_t *cwm_block_head(const cwm_model_t *model) { return model->block_head; }
+const cbm_block_t *cwm_block_head(const cwm_model_t *model) { return cbm_head(model->packer); }
 
-void cwm_block_pop(cwm_model_t *model) {
-  cbm_block_t *block = model->block_head;
-  if (block == NULL) {
-    return;
-  }
-  model->block_head = block->next;
-  if (model->block_head == NULL) {
-    model->block_tail = NULL;
-  }
-  model->block_pending--;
-  free(block);
-}
+void cwm_block_pop(cwm_model_t *model) { cbm_pop(model->packer); }
 
-uint32_t cwm_open_words(const cwm_model_t *model) { return model->open_used; }
+uint32_t cwm_open_words(const cwm_model_t *model) { return cbm_open_words(model->packer); }

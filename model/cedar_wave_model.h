@@ -155,18 +155,8 @@ typedef struct cwm_model {
   uint32_t trace_head;
   uint32_t trace_tail;
   uint32_t trace_cap;
-  /* block packing */
-  uint32_t ring_blocks;
-  uint32_t ring_base;
-  uint32_t produced;
-  cbm_block_t *block_head;
-  cbm_block_t *block_tail;
-  uint32_t block_pending;
-  uint32_t open_used;
-  uint32_t open_count;
-  uint32_t open_drops;
-  uint64_t open_th;
-  uint32_t open_payload[CBM_PAYLOAD_WORDS];
+  /* block packing: the shared block packer model, as a source of trace records */
+  cbm_model_t *packer;
 } cwm_model_t;
 
 cwm_model_t *cwm_new(uint32_t channels, uint32_t ring_blocks, uint32_t ring_base,
@@ -201,11 +191,11 @@ uint32_t cwm_trace_pending(const cwm_model_t *model);
 const cwm_trace_t *cwm_trace_at(const cwm_model_t *model, uint32_t index);
 void cwm_trace_pop(cwm_model_t *model);
 
-/* Block packing of the trace records handed to the block writer, in order: the writer's
- * record-boundary rules (Companion blocks: shared conventions, shared block writer). A record
- * that does not fit closes the open block padded; a block whose payload is full closes
- * unpadded; cwm_pack_close (flush) pads and closes the open block, returning 1, or 0 if none
- * was open. drops is the record's rec_drops (saturating at 16 bits by the source). */
+/* Block packing of the trace records handed to the block writer, in order, through the shared
+ * block packer model (cbm_record_words: a record that does not fit closes the open block
+ * padded, a block whose payload is full closes unpadded); cwm_pack_close (flush) pads and
+ * closes the open block, returning 1, or 0 if none was open. drops is the record's rec_drops
+ * (saturating at 16 bits by the source). */
 void cwm_pack_record(cwm_model_t *model, const uint32_t *words, uint32_t length, uint64_t ts,
                      uint32_t drops);
 int cwm_pack_close(cwm_model_t *model);

@@ -94,8 +94,15 @@ module tb_wave;
   assign hook_one.ring_state[0] = dut_one.u_ctrl.ring_state_o[0];
   assign hook_one.ring_state[1] = dut_one.u_ctrl.ring_state_o[1];
 
+  // Fields of the packed configuration go through typed locals: Verilator 5.052 passes a
+  // packed-struct field to a constructor argument without masking it to its width.
   initial begin
     wave_tb_pkg::wave_tests tests;
+    int unsigned channels;
+    int unsigned ring_blocks;
+    cedar_tb_pkg::cedar_addr_t ring_base;
+    cedar_tb_pkg::cedar_addr_t ctrl_base;
+    int unsigned irq_cycles;
     if (use_one) begin
       pins.rst_n = 1'b0;
       pins.sample_strobe = 1'b0;
@@ -105,11 +112,17 @@ module tb_wave;
       mem.gnt = 1'b0;
       mem.rvalid = 1'b0;
       mem.rdata = '0;
+      channels = CFG_ONE.channels;
+      ring_blocks = CFG_ONE.ring_blocks;
+      ring_base = CFG_ONE.ring_base;
+      ctrl_base = CFG_ONE.ctrl_base;
+      irq_cycles = CFG_ONE.irq_pulse_cycles;
       tests = new(
-          CFG_ONE.channels,
-          CFG_ONE.ring_blocks,
-          CFG_ONE.ring_base,
-          CFG_ONE.ctrl_base,
+          channels,
+          ring_blocks,
+          ring_base,
+          ctrl_base,
+          irq_cycles,
           pins_one,
           mem_one,
           regs_one,
@@ -124,8 +137,12 @@ module tb_wave;
       mem_one.gnt = 1'b0;
       mem_one.rvalid = 1'b0;
       mem_one.rdata = '0;
-      tests =
-          new(CFG.channels, CFG.ring_blocks, CFG.ring_base, CFG.ctrl_base, pins, mem, regs, hook);
+      channels = CFG.channels;
+      ring_blocks = CFG.ring_blocks;
+      ring_base = CFG.ring_base;
+      ctrl_base = CFG.ctrl_base;
+      irq_cycles = CFG.irq_pulse_cycles;
+      tests = new(channels, ring_blocks, ring_base, ctrl_base, irq_cycles, pins, mem, regs, hook);
     end
     tests.run();
     $finish;

@@ -81,6 +81,8 @@ class wave_env;
   int unsigned irq_rises;
   int unsigned irq_at_reset;
   bit irq_q;
+  int unsigned irq_high;  // cycles the interrupt has been high in the current pulse
+  int unsigned irq_cycles;  // the configuration's irq_pulse_cycles; 0: not checked
 
   // One trace as checked, for system checks.
   typedef struct {
@@ -102,6 +104,7 @@ class wave_env;
   int unsigned lost_flag_traces;  // traces seen with the lost flag
   int unsigned short_flag_traces;
   int unsigned gap_flag_traces;
+  int unsigned max_lost_count;  // largest lost count seen in a trace header
   int unsigned traces_since_reset;  // what TRACES and DROPPED count: since the last reset
   int unsigned dropped_since_reset;
   int unsigned windows_frozen;
@@ -272,10 +275,16 @@ class wave_env;
     if (pins.rst_n !== 1'b1 || in_reset) begin
       since_capture = 0;
       irq_q = 1'b0;
+      irq_high = 0;
       return;
     end
     irq_now = pins.block_irq === 1'b1;
     if (irq_now && !irq_q) irq_rises++;
+    // Every interrupt pulse lasts irq_pulse_cycles (blocks are far more cycles apart).
+    if (irq_now) irq_high++;
+    else if (irq_q && irq_cycles != 0 && irq_high != irq_cycles)
+      fail($sformatf("irq_o pulse of %0d cycles, irq_pulse_cycles is %0d", irq_high, irq_cycles));
+    if (!irq_now) irq_high = 0;
     irq_q = irq_now;
     watch_release();
     if (since_capture != 0) begin
@@ -702,6 +711,7 @@ class wave_env;
     if (word0[24+cedar_wave_pkg::TFLAG_LOST]) lost_flag_traces++;
     if (word0[24+cedar_wave_pkg::TFLAG_SHORT]) short_flag_traces++;
     if (word0[24+cedar_wave_pkg::TFLAG_GAP]) gap_flag_traces++;
+    if (blk.words[offset+2][31:16] > max_lost_count) max_lost_count = blk.words[offset+2][31:16];
     if (window_seen.exists(window)) begin
       window_seen[window]++;
       if (window_seen[window] + window_skipped[window] == window_traces[window] && row_cycle.exists(

@@ -14,13 +14,14 @@ class wave_tests;
   int unsigned channels;
 
   function new(int unsigned cfg_channels, int unsigned ring_blocks, cedar_addr_t ring_base,
-               cedar_addr_t ctrl_base, virtual wave_pins_if pins, virtual cedar_mem_if mem,
-               virtual cedar_reg_if regs, virtual wave_hook_if hook);
+               cedar_addr_t ctrl_base, int unsigned irq_pulse_cycles, virtual wave_pins_if pins,
+               virtual cedar_mem_if mem, virtual cedar_reg_if regs, virtual wave_hook_if hook);
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", name)) name = "sw_basic";
     channels = cfg_channels;
     env = new(name, cfg_channels, ring_blocks, ring_base, ctrl_base, pins, mem, regs, hook, seed);
     source = env.source;
+    env.irq_cycles = irq_pulse_cycles;
     rng = new(64'h94D0_49BB_1331_11EB ^ {32'h0, seed});
   endfunction
 
@@ -67,6 +68,7 @@ class wave_tests;
       "readout_target": test_readout_target();
       "sw_phase": test_sw_phase();
       "grant_stall": test_grant_stall();
+      "lost_saturate": test_lost_saturate();
       default: fail($sformatf("unknown test '%s'", name));
     endcase
     $display("TEST PASSED");
@@ -563,6 +565,33 @@ class wave_tests;
     end
     env.finish(3 * channels);
     if (env.traces_dropped != 0) fail("traces dropped with the ring not full");
+  endtask
+
+  // ---- more than 65535 triggers lost before one window: its header count saturates ----
+  task test_lost_saturate();
+    env.grant_always();
+    setup(3'b001, 0, 1, 16'h1);
+    env.wait_rows(10);
+    trigger_at(next_free_row(2));
+    env.wait_rows(3);
+    // The frozen ring cannot be read while grant is withheld; a trigger every period is lost.
+    env.sram.withhold_until = 1'b1;
+    env.wait_rows(4);
+    trigger_at(next_free_row(2));
+    env.wait_rows(5);
+    source.trigger_rate = 65536;
+    env.wait_rows(66_000);
+    source.trigger_rate = 0;
+    env.sram.withhold_until = 1'b0;
+    env.wait_idle();
+    env.wait_rows(4);
+    trigger_at(next_free_row(2));
+    env.wait_rows(10);
+    if (env.lost_total < 65536) fail($sformatf("only %0d triggers lost", env.lost_total));
+    env.finish(3);
+    if (env.max_lost_count != 16'hFFFF)
+      fail($sformatf(
+           "largest lost count in a header %0d, expected the saturated 65535", env.max_lost_count));
   endtask
 
   // ---- software trigger written at every cycle of the sample period ----

@@ -65,6 +65,7 @@ class wave_sys_test;
     cedar_addr_t ctrl_base = wave_cfg.ctrl_base;
     int unsigned ring_blocks = wave_cfg.ring_blocks;
     int unsigned wave_channels = wave_cfg.channels;
+    int unsigned irq_cycles = wave_cfg.irq_pulse_cycles;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("pulses=%d", pulses)) pulses = 48;
     name = "wave_sys";
@@ -91,6 +92,7 @@ class wave_sys_test;
     );
     wave.own_pins = 1'b0;
     wave.keep_traces = 1'b1;
+    wave.irq_cycles = irq_cycles;
     rng = new(seed * 5 + 2);
   endfunction
 

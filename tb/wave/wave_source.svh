@@ -8,7 +8,8 @@ class wave_source;
   typedef enum int {
     MODE_PULSES,
     MODE_COUNT,
-    MODE_CONST
+    MODE_CONST,
+    MODE_SCRIPT
   } mode_e;
 
   typedef struct {
@@ -34,6 +35,7 @@ class wave_source;
   int unsigned rate[CH];  // chance per idle period of a random pulse, in 1/65536
   int amp_min[CH];
   int amp_max[CH];
+  int script[CH][$];  // MODE_SCRIPT: the next codes, one per set; the baseline once empty
   int count_step[CH];  // MODE_COUNT: code = (offset + step * ts) mod 16384
   int count_offset[CH];
   int rise_min;
@@ -156,6 +158,8 @@ class wave_source;
       return cedar_pkg::SAMPLE_W'(longint'(count_offset[ch]) +
                                               longint'(count_step[ch]) * longint'(ts));
       MODE_CONST: return cedar_pkg::SAMPLE_W'(baseline[ch]);
+      MODE_SCRIPT:
+      return cedar_pkg::SAMPLE_W'((script[ch].size() != 0) ? script[ch].pop_front() : baseline[ch]);
       default: ;
     endcase
     value = baseline[ch];

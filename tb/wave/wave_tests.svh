@@ -69,6 +69,8 @@ class wave_tests;
       "sw_phase": test_sw_phase();
       "grant_stall": test_grant_stall();
       "lost_saturate": test_lost_saturate();
+      "self_levels": test_self_levels();
+      "ext_internal": test_ext_internal();
       default: fail($sformatf("unknown test '%s'", name));
     endcase
     $display("TEST PASSED");
@@ -397,6 +399,82 @@ class wave_tests;
     env.reg_write(cedar_wave_pkg::REG_CTRL, 32'h4);
     env.wait_rows(600);
     env.finish(channels >= 4 ? 20 : 8);
+  endtask
+
+  // ---- self-trigger comparators at their boundaries: codes at and beside the level and the
+  // re-arm level of each channel, levels near both rails (clamped re-arm levels) ----
+  task test_self_levels();
+    env.grant_random(90, 3);
+    for (int ch = 0; ch < int'(channels); ch++) begin
+      int level;
+      int hyst = (rng.next32() % 4 == 0) ? 0 : range(1, 60);
+      bit negative = rng.next32() [0];
+      int points[$];
+      case (range(
+          0, 3
+      ))
+        0: level = range(0, 40);
+        1: level = range(16343, 16383);
+        default: level = range(100, 16283);
+      endcase
+      self_level_words[ch] = {negative, 1'b0, 14'(hyst), 2'b00, 14'(level)};
+      points = '{
+          level - hyst - 1,
+          level - hyst,
+          level - hyst + 1,
+          level - 1,
+          level,
+          level + 1,
+          level + hyst - 1,
+          level + hyst,
+          level + hyst + 1,
+          0,
+          16383
+      };
+      source.mode[ch] = wave_source::MODE_SCRIPT;
+      source.baseline[ch] = negative ? 16383 : 0;
+      for (int index = 0; index < 1500; index++) begin
+        int code = points[range(0, points.size()-1)];
+        if (code < 0) code = 0;
+        if (code > 16383) code = 16383;
+        source.script[ch].push_back(code);
+      end
+    end
+    write_levels();
+    setup(3'b100, 0, 1, 16'(1 << range(0, channels - 1)));
+    env.reg_write(cedar_wave_pkg::REG_SELF_MASK, {16'h0, all_channels()});
+    env.wait_rows(700);
+    env.reg_write(cedar_wave_pkg::REG_SELF_MASK, {16'h0, random_mask()});
+    env.wait_rows(900);
+    if (env.accepted_total < 100)
+      fail($sformatf("only %0d self-triggered windows", env.accepted_total));
+    env.finish(100);
+  endtask
+
+  // ---- an external trigger with L > 0 and an internal one on the same row: the external one
+  // is taken, the internal one lost and counted in the next window's header ----
+  task test_ext_internal();
+    env.master.idle_max = 0;
+    source.randomize_channels(100, 0);
+    env.grant_random(90, 3);
+    for (int round = 0; round < 4; round++) begin
+      setup(3'b011, range(0, 2), range(3, 6), random_mask(), range(1, 6));
+      for (int phase = 0; phase < 12; phase++) begin
+        longint unsigned row;
+        env.wait_idle();
+        env.wait_rows(8);
+        row = next_free_row(3);
+        trigger_at(row);
+        // A software trigger written at each cycle around the external trigger's row.
+        env.wait_row_driven(row - 1);
+        env.wait_cycles(phase);
+        env.software_trigger();
+        env.wait_rows(12);
+      end
+    end
+    if (env.lost_total == 0) fail("no trigger lost");
+    env.finish(20);
+    if (env.lost_flag_traces == 0) fail("no trace carried the lost flag");
   endtask
 
   // ---- external latency, with L + P beyond the ring ----

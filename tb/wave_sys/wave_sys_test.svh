@@ -110,7 +110,9 @@ class wave_sys_test;
     longint unsigned first_ts;
     daq.start();
     wave.start();
-    daq.grant_always();
+    // cedar_daq's memory grants always on odd seeds, at random on even ones.
+    if (seed % 2 == 0) daq.grant_random(80, 6, 1, 4);
+    else daq.grant_always();
     wave.grant_random(80, 4);
     // One reset for both blocks.
     wave.note_reset(1'b1);

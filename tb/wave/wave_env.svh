@@ -83,6 +83,17 @@ class wave_env;
   bit irq_q;
   int unsigned irq_high;  // cycles the interrupt has been high in the current pulse
   int unsigned irq_cycles;  // the configuration's irq_pulse_cycles; 0: not checked
+  // The model's ACCEPTED, LOST, SHORT and DEAD at each of the last COUNTER_LAG edges, for
+  // counter reads while the block runs.
+  localparam int unsigned COUNTER_LAG = 6;
+  localparam bit [7:0] COUNTER_ADDR[4] = '{
+      cedar_wave_pkg::REG_ACCEPTED,
+      cedar_wave_pkg::REG_LOST,
+      cedar_wave_pkg::REG_SHORT,
+      cedar_wave_pkg::REG_DEAD
+  };
+  int unsigned counter_hist[COUNTER_LAG][4];
+  int unsigned counter_reads_bounded;
 
   // One trace as checked, for system checks.
   typedef struct {
@@ -277,6 +288,12 @@ class wave_env;
       irq_q = 1'b0;
       irq_high = 0;
       return;
+    end
+    for (int lag = COUNTER_LAG - 1; lag > 0; lag--) counter_hist[lag] = counter_hist[lag-1];
+    for (int index = 0; index < 4; index++) begin
+      int unsigned value;
+      void'(cwm_dpi_reg_read(model, COUNTER_ADDR[index], value));
+      counter_hist[0][index] = value;
     end
     irq_now = pins.block_irq === 1'b1;
     if (irq_now && !irq_q) irq_rises++;
@@ -482,6 +499,27 @@ class wave_env;
     if (want_err != 0) reg_errors++;
     if (!req.write && want_err == 0 && read_compared(addr) && rsp.rdata !== want_data)
       fail($sformatf("register 0x%02h reads 0x%08h, model 0x%08h", addr, rsp.rdata, want_data));
+    // A counter read while the block runs is taken in the setup cycle: it lies between the
+    // model's value a few edges back and its value now (the counter update may lag the
+    // decision by a cycle or two).
+    if (!req.write && !counters_exact && rows_captured > COUNTER_LAG) begin
+      for (int index = 0; index < 4; index++) begin
+        if (addr == int'(COUNTER_ADDR[index])) begin
+          int unsigned now_value = counter_hist[0][index];
+          int unsigned old_value = counter_hist[COUNTER_LAG-1][index];
+          if (rsp.rdata < old_value || rsp.rdata > now_value)
+            fail($sformatf(
+                 "counter 0x%02h reads %0d while the model went from %0d to %0d over the last %0d cycles",
+                 addr,
+                 rsp.rdata,
+                 old_value,
+                 now_value,
+                 COUNTER_LAG
+                 ));
+          counter_reads_bounded++;
+        end
+      end
+    end
   endfunction
 
   // Settings and identity always; status and counters only where the test holds the block
@@ -895,8 +933,8 @@ class wave_env;
         name, traces_checked, samples_checked, lost_flag_traces, short_flag_traces,
         gap_flag_traces, traces_dropped, blocks_checked, padded_blocks, state_checks);
     $display(
-        "%s: register writes %0d reads %0d slverr %0d; memory writes %0d reads %0d, grant withheld %0d cycles; resets %0d; cycles %0d",
-        name, reg_writes, reg_reads, reg_errors, sram.write_count, sram.read_count,
-        sram.withheld_cycles, resets, cycle);
+        "%s: register writes %0d reads %0d (counters read while running %0d) slverr %0d; memory writes %0d reads %0d, grant withheld %0d cycles; resets %0d; cycles %0d",
+        name, reg_writes, reg_reads, counter_reads_bounded, reg_errors, sram.write_count,
+        sram.read_count, sram.withheld_cycles, resets, cycle);
   endfunction
 endclass

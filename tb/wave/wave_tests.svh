@@ -364,7 +364,11 @@ class wave_tests;
           env.reg_write(cedar_wave_pkg::REG_SELF_LEVEL + 8'(ch), self_level_words[ch]);
         end
         6: env.software_trigger();
-        default: env.wait_cycles(range(1, 40));
+        default: begin
+          // Counters read while windows run (bounded by the model's values around the read).
+          bit [31:0] data;
+          env.reg_read(8'(range(cedar_wave_pkg::REG_ACCEPTED, cedar_wave_pkg::REG_DEAD)), data);
+        end
       endcase
       env.wait_cycles(range(0, 30));
     end

@@ -56,6 +56,10 @@ class wave_source;
   bit trigger_rows[longint unsigned];
   int unsigned trigger_rate;
   int unsigned triggers_driven;
+  // One-cycle glitches on trigger_i in any cycle (1/65536 per cycle): only a glitch in a
+  // strobe cycle is seen at a capture edge.
+  int unsigned glitch_rate;
+  local bit row_trigger;
 
   // Strobe generation.
   local int unsigned phase;
@@ -77,6 +81,7 @@ class wave_source;
     fall_max = 10;
     rail_rate = 0;
     trigger_rate = 0;
+    glitch_rate = 0;
     strobe_delay = 4;
     for (int ch = 0; ch < int'(CH); ch++) begin
       mode[ch] = MODE_PULSES;
@@ -199,6 +204,7 @@ class wave_source;
     trig = trigger_rows.exists(ts) || (trigger_rate != 0 && chance(trigger_rate));
     if (trigger_rows.exists(ts)) trigger_rows.delete(ts);
     if (trig) triggers_driven++;
+    row_trigger = trig;
     if (at_edge) begin
       vif.sample  <= bus;
       vif.trigger <= trig;
@@ -238,6 +244,8 @@ class wave_source;
         driven_ts++;
         make_set(driven_ts, 1'b1);
       end
+      if (glitch_rate != 0) vif.trigger <= row_trigger || chance(glitch_rate);
+      else if (!strobe_q) vif.trigger <= row_trigger;
       if (drive_strobe) begin
         if (since_release < strobe_delay) begin
           since_release++;

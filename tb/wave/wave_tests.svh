@@ -71,6 +71,7 @@ class wave_tests;
       "lost_saturate": test_lost_saturate();
       "self_levels": test_self_levels();
       "ext_internal": test_ext_internal();
+      "trigger_glitch": test_trigger_glitch();
       default: fail($sformatf("unknown test '%s'", name));
     endcase
     $display("TEST PASSED");
@@ -479,6 +480,18 @@ class wave_tests;
     if (env.lost_total == 0) fail("no trigger lost");
     env.finish(20);
     if (env.lost_flag_traces == 0) fail("no trace carried the lost flag");
+  endtask
+
+  // ---- one-cycle pulses on trigger_i at random cycles: only those in a strobe cycle count ----
+  task test_trigger_glitch();
+    source.randomize_channels(80, 0);
+    env.grant_random(90, 3);
+    setup(3'b001, 2, 8, random_mask(), range(0, 3));
+    source.glitch_rate = 1200;
+    env.wait_rows(3000);
+    source.glitch_rate = 0;
+    if (env.accepted_total < 20) fail($sformatf("only %0d triggers accepted", env.accepted_total));
+    env.finish(20);
   endtask
 
   // ---- external latency, with L + P beyond the ring ----

@@ -257,7 +257,9 @@ class wave_env;
       if (mem.req !== 1'b0) fail("mem_req_o not low in reset");
       if (pins.block_irq !== 1'b0) fail("irq_o not low in reset");
     end
-    source.restart();
+    // The first strobe comes a random number of cycles after the release: every phase of the
+    // sample period against the reset synchronizer.
+    source.restart(rng.next32() % 10);
     @(posedge pins.clk);
     #(real'(1 + rng.next32() % 23) / 10.0);
     pins.rst_n = 1'b1;

@@ -228,7 +228,7 @@ class wave_tests;
       if (rng.next32() % 3 == 0) env.software_trigger();  // merges or is lost
       env.wait_rows(range(0, 100));
     end
-    env.finish(12);
+    env.finish(channels >= 4 ? 12 : 6);
   endtask
 
   // ---- triggers at every position relative to the ring hand-overs ----

@@ -338,7 +338,7 @@ class wave_tests;
         env.wait_rows(win + 2);
       end
     end
-    env.finish(12);
+    env.finish(channels >= 4 ? 12 : 6);
   endtask
 
   // ---- register writes while windows are captured: they take effect at the next window ----
@@ -512,7 +512,7 @@ class wave_tests;
       if (rng.next32() % 2 == 0) env.software_trigger();  // same row or near: lost or first
       env.wait_rows(win + 70);
     end
-    env.finish(14);
+    env.finish(channels >= 4 ? 14 : 5);
   endtask
 
   // ---- consumer stalls: the writer's ring fills, whole traces are dropped and counted ----

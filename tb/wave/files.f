@@ -6,7 +6,7 @@ tb/common/cedar_rng_pkg.sv
 tb/common/cedar_mem_if.sv
 tb/common/cedar_reg_if.sv
 tb/common/cedar_tb_pkg.sv
-tb/common/cedar_reg_pkg.sv
+tb/common/cedar_reg_master_pkg.sv
 tb/wave/wave_pins_if.sv
 tb/wave/wave_hook_if.sv
 tb/wave/wave_tb_pkg.sv

@@ -38,6 +38,10 @@ module tb_wave;
   cedar_reg_if regs_one (.clk_i(clk_one));
   wave_hook_if hook_one (.clk(clk_one));
 
+  cedar_pkg::reg_req_t reg_req;
+  cedar_pkg::reg_rsp_t reg_rsp;
+  cedar_pkg::reg_req_t reg_req_one;
+  cedar_pkg::reg_rsp_t reg_rsp_one;
   cedar_pkg::mem_req_t mem_req;
   cedar_pkg::mem_rsp_t mem_rsp;
   cedar_pkg::mem_req_t mem_req_one;
@@ -51,8 +55,8 @@ module tb_wave;
       .sample_strobe_i(pins.sample_strobe),
       .sample_i       (pins.sample[cedar_pkg::SAMPLE_W*CFG.channels-1:0]),
       .trigger_i      (pins.trigger),
-      .reg_req_i      (regs.req),
-      .reg_rsp_o      (regs.rsp),
+      .reg_req_i      (reg_req),
+      .reg_rsp_o      (reg_rsp),
       .mem_req_o      (mem_req),
       .mem_rsp_i      (mem_rsp),
       .irq_o          (pins.block_irq)
@@ -66,12 +70,29 @@ module tb_wave;
       .sample_strobe_i(pins_one.sample_strobe),
       .sample_i       (pins_one.sample[cedar_pkg::SAMPLE_W*CFG_ONE.channels-1:0]),
       .trigger_i      (pins_one.trigger),
-      .reg_req_i      (regs_one.req),
-      .reg_rsp_o      (regs_one.rsp),
+      .reg_req_i      (reg_req_one),
+      .reg_rsp_o      (reg_rsp_one),
       .mem_req_o      (mem_req_one),
       .mem_rsp_i      (mem_rsp_one),
       .irq_o          (pins_one.block_irq)
   );
+
+  assign reg_req.sel = regs.sel;
+  assign reg_req.enable = regs.enable;
+  assign reg_req.write = regs.write;
+  assign reg_req.addr = regs.addr;
+  assign reg_req.wdata = regs.wdata;
+  assign regs.ready = reg_rsp.ready;
+  assign regs.rdata = reg_rsp.rdata;
+  assign regs.slverr = reg_rsp.slverr;
+  assign reg_req_one.sel = regs_one.sel;
+  assign reg_req_one.enable = regs_one.enable;
+  assign reg_req_one.write = regs_one.write;
+  assign reg_req_one.addr = regs_one.addr;
+  assign reg_req_one.wdata = regs_one.wdata;
+  assign regs_one.ready = reg_rsp_one.ready;
+  assign regs_one.rdata = reg_rsp_one.rdata;
+  assign regs_one.slverr = reg_rsp_one.slverr;
 
   assign mem.req = mem_req.req;
   assign mem.we = mem_req.we;
@@ -108,7 +129,8 @@ module tb_wave;
       pins.sample_strobe = 1'b0;
       pins.sample = '0;
       pins.trigger = 1'b0;
-      regs.req = '0;
+      regs.sel = 1'b0;
+      regs.enable = 1'b0;
       mem.gnt = 1'b0;
       mem.rvalid = 1'b0;
       mem.rdata = '0;
@@ -133,7 +155,8 @@ module tb_wave;
       pins_one.sample_strobe = 1'b0;
       pins_one.sample = '0;
       pins_one.trigger = 1'b0;
-      regs_one.req = '0;
+      regs_one.sel = 1'b0;
+      regs_one.enable = 1'b0;
       mem_one.gnt = 1'b0;
       mem_one.rvalid = 1'b0;
       mem_one.rdata = '0;

@@ -43,7 +43,7 @@ class wave_env;
   cedar_sram_model sram;
   cedar_block_consumer consumer;
   wave_checker blocks_in;
-  cedar_reg_pkg::cedar_reg_master master;
+  cedar_reg_master_pkg::cedar_reg_master master;
   wave_source source;
   chandle model;
   cedar_rng_pkg::cedar_rng rng;
@@ -470,11 +470,19 @@ class wave_env;
 
   // ---- register port monitor ----
   protected function void watch_register_port();
-    cedar_pkg::reg_req_t req = regs.req;
-    cedar_pkg::reg_rsp_t rsp = regs.rsp;
+    cedar_pkg::reg_req_t req;
+    cedar_pkg::reg_rsp_t rsp;
     int unsigned addr;
     int unsigned want_data;
     int want_err;
+    req.sel = regs.sel;
+    req.enable = regs.enable;
+    req.write = regs.write;
+    req.addr = regs.addr;
+    req.wdata = regs.wdata;
+    rsp.ready = regs.ready;
+    rsp.rdata = regs.rdata;
+    rsp.slverr = regs.slverr;
     if (req.sel !== 1'b1 || req.enable !== 1'b1 || rsp.ready !== 1'b1) return;
     addr = int'(req.addr[cedar_pkg::REG_ADDR_W-1:0]);
     if (req.write) begin
@@ -800,12 +808,12 @@ class wave_env;
 
   // ---- register access ----
   task reg_write(bit [7:0] addr, bit [31:0] data);
-    cedar_reg_pkg::reg_result_t result;
+    cedar_reg_master_pkg::reg_result_t result;
     master.transfer(1'b1, addr, data, result, 4'(rng.next32()));
   endtask
 
   task reg_read(bit [7:0] addr, output bit [31:0] data);
-    cedar_reg_pkg::reg_result_t result;
+    cedar_reg_master_pkg::reg_result_t result;
     master.transfer(1'b0, addr, 32'h0, result, 4'(rng.next32()));
     data = result.rdata;
   endtask

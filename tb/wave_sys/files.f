@@ -12,6 +12,7 @@ tb/common/cedar_reg_if.sv
 tb/common/cedar_tb_pkg.sv
 tb/common/cedar_spi_pkg.sv
 tb/common/cedar_reg_pkg.sv
+tb/common/cedar_reg_master_pkg.sv
 tb/top/top_pins_if.sv
 tb/top/top_tb_pkg.sv
 tb/top/cedar_daq_checks.sv

@@ -9,6 +9,7 @@ module tb_wave_sys;
   localparam cedar_pkg::cfg_t CFG = cedar_pkg::CFG_DEFAULT;
   localparam cedar_wave_pkg::wave_cfg_t WAVE_CFG = cedar_wave_pkg::WAVE_CFG_DEFAULT;
   localparam realtime CLK_PERIOD = 2.5ns;
+  localparam int unsigned REG_BLOCKS = 3;
 
   logic clk = 1'b0;
   always #(CLK_PERIOD / 2) clk = ~clk;
@@ -21,6 +22,12 @@ module tb_wave_sys;
   cedar_reg_if wave_regs (.clk_i(clk));
   wave_hook_if wave_hook (.clk(clk));
 
+  cedar_reg_if daq_regs[REG_BLOCKS] (.clk_i(clk));
+
+  cedar_pkg::reg_req_t daq_reg_req;
+  cedar_pkg::reg_rsp_t daq_reg_rsp;
+  cedar_pkg::reg_req_t wave_reg_req;
+  cedar_pkg::reg_rsp_t wave_reg_rsp;
   cedar_pkg::mem_req_t wave_req;
   cedar_pkg::mem_rsp_t wave_rsp;
 
@@ -45,8 +52,29 @@ module tb_wave_sys;
       .spi_cs_no      (spi.cs_n),
       .spi_sdio_o     (spi.sdio_m),
       .spi_sdio_oe_o  (spi.sdio_oe),
-      .spi_sdio_i     (spi.sdio_s)
+      .spi_sdio_i     (spi.sdio_s),
+      .reg_sel_o      (daq_reg_req.sel),
+      .reg_enable_o   (daq_reg_req.enable),
+      .reg_write_o    (daq_reg_req.write),
+      .reg_addr_o     (daq_reg_req.addr),
+      .reg_wdata_o    (daq_reg_req.wdata),
+      .reg_ready_i    (daq_reg_rsp.ready),
+      .reg_rdata_i    (daq_reg_rsp.rdata),
+      .reg_slverr_i   (daq_reg_rsp.slverr)
   );
+
+  // The test sends no register-access command: cedar_daq's register master sees a port that
+  // never answers, and the top-level environment's register-file slave models sit on idle
+  // ports of their own.
+  assign daq_reg_rsp = '0;
+
+  for (genvar block = 0; block < REG_BLOCKS; block++) begin : gen_reg
+    assign daq_regs[block].sel = 1'b0;
+    assign daq_regs[block].enable = 1'b0;
+    assign daq_regs[block].write = 1'b0;
+    assign daq_regs[block].addr = '0;
+    assign daq_regs[block].wdata = '0;
+  end
 
   cedar_wave #(
       .CFG(WAVE_CFG)
@@ -56,8 +84,8 @@ module tb_wave_sys;
       .sample_strobe_i(pins.sample_strobe),
       .sample_i       (pins.sample[cedar_pkg::SAMPLE_W*WAVE_CFG.channels-1:0]),
       .trigger_i      (wave_pins.trigger),
-      .reg_req_i      (wave_regs.req),
-      .reg_rsp_o      (wave_regs.rsp),
+      .reg_req_i      (wave_reg_req),
+      .reg_rsp_o      (wave_reg_rsp),
       .mem_req_o      (wave_req),
       .mem_rsp_i      (wave_rsp),
       .irq_o          (wave_pins.block_irq)
@@ -68,6 +96,15 @@ module tb_wave_sys;
   assign wave_pins.sample_strobe = pins.sample_strobe;
   assign wave_pins.sample = pins.sample;
   assign wave_pins.trigger = 1'b0;
+
+  assign wave_reg_req.sel = wave_regs.sel;
+  assign wave_reg_req.enable = wave_regs.enable;
+  assign wave_reg_req.write = wave_regs.write;
+  assign wave_reg_req.addr = wave_regs.addr;
+  assign wave_reg_req.wdata = wave_regs.wdata;
+  assign wave_regs.ready = wave_reg_rsp.ready;
+  assign wave_regs.rdata = wave_reg_rsp.rdata;
+  assign wave_regs.slverr = wave_reg_rsp.slverr;
 
   assign wave_mem.req = wave_req.req;
   assign wave_mem.we = wave_req.we;
@@ -82,7 +119,20 @@ module tb_wave_sys;
 
   initial begin
     wave_sys_pkg::wave_sys_test test;
-    test = new(CFG, WAVE_CFG, pins, mem, spi, wave_pins, wave_mem, wave_regs, wave_hook);
+    test = new(
+        CFG,
+        WAVE_CFG,
+        pins,
+        mem,
+        spi,
+        daq_regs[0],
+        daq_regs[1],
+        daq_regs[2],
+        wave_pins,
+        wave_mem,
+        wave_regs,
+        wave_hook
+    );
     test.run();
     $finish;
   end

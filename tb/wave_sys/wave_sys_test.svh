@@ -59,6 +59,7 @@ class wave_sys_test;
 
   function new(cedar_pkg::cfg_t daq_cfg, cedar_wave_pkg::wave_cfg_t wave_cfg,
                virtual top_pins_if pins, virtual cedar_mem_if mem, virtual cedar_spi_if spi,
+               virtual cedar_reg_if reg_0, virtual cedar_reg_if reg_1, virtual cedar_reg_if reg_2,
                virtual wave_pins_if wave_pins, virtual cedar_mem_if wave_mem,
                virtual cedar_reg_if wave_regs, virtual wave_hook_if wave_hook);
     cedar_addr_t ring_base = wave_cfg.ring_base;
@@ -72,7 +73,7 @@ class wave_sys_test;
     cfg = daq_cfg;
     channels = daq_cfg.channels;
     if (wave_channels != channels) $fatal(1, "%s: both blocks must see the same channels", name);
-    daq = new(daq_cfg, pins, mem, spi, seed);
+    daq = new(daq_cfg, pins, mem, spi, reg_0, reg_1, reg_2, seed);
     pc = daq.pc;
     sb = daq.sb;
     source = daq.source;

@@ -415,9 +415,9 @@ class wave_tests;
       int hyst = (rng.next32() % 4 == 0) ? 0 : range(1, 60);
       bit negative = rng.next32() [0];
       int points[$];
-      case (range(
-          0, 3
-      ))
+      // Channel 0 gets a level that can fire (a clamped re-arm level at a rail never re-arms).
+      int unsigned where = (ch == 0) ? 2 : range(0, 3);
+      case (where)
         0: level = range(0, 40);
         1: level = range(16343, 16383);
         default: level = range(100, 16283);

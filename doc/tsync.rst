@@ -30,7 +30,7 @@ Block diagram
                          ┌────────────────────────────────────────────┤
                          ▼                                            ▼
    SECONDS_NEXT ─► mission time: seconds, fraction  ◄─ divider    record source ─► word stream
-                   mission_time_o                   2^58 / period      │
+                   mission_time_o               2^(32+F) / period      │
                                                                        ▼
    reg_req_i / reg_rsp_o ◄──► registers          cedar_block_writer ─► mem_req_o, irq_o
 
@@ -94,13 +94,17 @@ poll_interval       256          1 .. 65535                                     
 irq_pulse_cycles    16           1 .. 255                                           cycles
 flush_timeout       0            0 (off) or 1 .. 2^32-1                             periods
 filter_width        40           1 .. 65535 (reset value of FILTER_WIDTH)           cycles
-expected_period     400000000    2^27 .. 2^32 - 2^24 (reset value of EXPECTED)      cycles
-tolerance           400000       0 .. 2^24 - 1 (reset value of TOLERANCE)           cycles
+expected_period     400000000    2^(F+1) .. 2^32 - 2^24 (reset value of EXPECTED)   cycles
+tolerance           400000       below 2^24 and below 2^(F-1) (reset value of       cycles
+                                 TOLERANCE)
 lock_count          4            1 .. 255 (reset value of LOCK.N)                   pulses
 loss_count          8            1 .. 255 (reset value of LOCK.M)                   pulses
+fraction_sub_bits   26           8 .. 26: ``F``, accumulator bits below the         bits
+                                 fraction (mission time, fraction)
 =================== ============ ================================================== ==========
 
-The default areas do not overlap ``cedar_daq``'s or ``cedar_wave``'s defaults. The top checks
+``F`` sets the shortest legal period, ``2^(F+1)`` cycles: 26 for flight (0.34 s at
+400 MHz), smaller in benches that run short periods. The default areas do not overlap ``cedar_daq``'s or ``cedar_wave``'s defaults. The top checks
 every field at elaboration and stops with ``$error`` on an illegal value.
 
 Local time and the timestamp rule
@@ -200,6 +204,12 @@ the expected time, ``tolerance`` cycles earlier. A run that starts after the win
 after the generated pulse, against the new reference (it is then early). Generated pulses
 continue every ``expected`` cycles while pulses stay missing, in every state with a reference.
 
+An edge event waits for its class for one cycle, or a few more when it waits across a change
+of the reference (its period is then recomputed from the new one). An edge confirmed while the
+previous one still waits is *lost*: counted in ``CNT_GLITCH``, not classified. The filter's
+edges are at least ``2W`` cycles apart, so only a very short ``W`` with a pin toggling at the
+deadline can lose one.
+
 Lock state machine
 ------------------
 
@@ -237,8 +247,9 @@ any      CMD.resync        SEARCH; good run 0, misses 0 (the reference is kept)
 
 Good run and misses saturate at 255. In ``SEARCH`` every real pulse is *first*, so after a
 phase jump of the time pulse, or a resync, the next pulse becomes the reference. The state
-changes only at a pulse event or at a resync (applied in the cycle after the ``CMD`` write, or
-one cycle later if a pulse event is in that cycle). ``STATUS.locked`` is high in ``LOCKED`` and
+changes only at a pulse event or at a resync. A resync takes effect at the end of the first
+cycle, from the one after the ``CMD`` write's access cycle, in which no pulse is being decided
+(decisions are at least two cycles apart). ``STATUS.locked`` is high in ``LOCKED`` and
 ``HOLDOVER``; ``STATUS.holdover`` is high while the last pulse that was not early was a
 generated one. ``N`` and ``M`` are read from ``LOCK`` at each pulse event.
 
@@ -254,18 +265,20 @@ pulse. Early pulses leave the seconds unchanged.
 Mission time: fraction
 ----------------------
 
-The fraction is a 32-bit fraction of a second. It comes from a 60-bit accumulator ``A`` in
-units of ``2^-58`` s (2 integer bits, the 32 fraction bits, 26 bits below them), advanced every
-cycle by the *step* ``S``, a 32-bit value: ``S = floor(2^58 / P)``, ``P`` the measured period
-of the last good pulse in cycles. At 400,000,000 cycles per second ``S`` is about
-7.2·10^8 and the fraction loses less than one cycle's worth per second to rounding.
+The fraction is a 32-bit fraction of a second. It comes from an accumulator ``A`` of
+``34 + F`` bits in units of ``2^-(32+F)`` s (2 integer bits, the 32 fraction bits, ``F`` bits
+below them; 60 bits for ``F`` = 26), advanced every cycle by the *step* ``S``, a 32-bit value:
+``S = floor(2^(32+F) / P)``, ``P`` the measured period of the last good pulse in cycles. For
+``F`` = 26 at 400,000,000 cycles per second ``S`` is about 7.2·10^8, and the fraction falls
+short of one second after ``P`` cycles by less than ``P · 2^-(32+F)`` s, under one cycle's
+worth.
 
-* Stepping. ``A`` is kept as a low half (32 bits) and a high half (28 bits). Each cycle the
+* Stepping. ``A`` is kept as a low half (32 bits) and a high half (``F + 2`` bits). Each cycle the
   low half adds ``S`` and the high half adds the carry, which is found in the same cycle by
   comparing the low half with ``2^32 - S`` (a register set with ``S``): both halves step in
   the same cycle, with no carry chain longer than 32 bits. ``A`` stops at 3 s (it never
   wraps).
-* Display. The fraction is ``A[57:26]`` while ``A`` is below one second and ``0xFFFFFFFF``
+* Display. The fraction is ``A[31+F:F]`` while ``A`` is below one second and ``0xFFFFFFFF``
   once it has reached one second: it never passes 1.
 * Pulse that arrives before the fraction reaches 1 (a good or first pulse, or a generated
   pulse when ``A`` is below one second): ``A`` restarts at 0. Mission time jumps forward from
@@ -277,7 +290,7 @@ of the last good pulse in cycles. At 400,000,000 cycles per second ``S`` is abou
   (the generated pulse's event is about ``tolerance`` cycles after the expected time).
 * Hence mission time never goes backwards, except at a pulse that loads a seconds value below
   the previous seconds plus one (a time set by flight software).
-* Before the first good pulse ``S`` is ``floor(2^58 / CFG.expected_period)``; after a generated
+* Before the first good pulse ``S`` is ``floor(2^(32+F) / CFG.expected_period)``; after a generated
   pulse it is kept (holdover at the last measured rate).
 
 Mission time at the pulse event ``P``: the seconds count and ``A`` hold their new values from
@@ -289,8 +302,8 @@ the exact local time.
 *Divider.* At a good pulse's event the divider loads the period (cycle ``P``), runs 32
 restoring iterations, one quotient bit per cycle (``P + 1`` .. ``P + 32``; each a 33-bit
 subtract and select), and in ``P + 33`` loads ``S`` and ``2^32 - S``; the new step is added
-from ``P + 34`` on. The dividend is ``2^58``; since ``P > 2^26`` (``lo`` is at least
-``2^27 - 2^24``) the quotient fits 32 bits and the partial remainder starts at ``2^26``. The
+from ``P + 34`` on. The dividend is ``2^(32+F)``; since ``P > 2^F`` (``lo`` is above
+``2^(F+1) - 2^(F-1)``) the quotient fits 32 bits and the partial remainder starts at ``2^F``. The
 next good pulse is at least ``lo`` cycles later, so the divider is always idle when it starts.
 
 Time-correlation record
@@ -342,8 +355,8 @@ address name             type contents
                               ``pulse_irq``; other bits ignored, read 0
 0x02    CMD              W    bit 0 ``flush``, bit 1 ``resync``
 0x03    FILTER_WIDTH     RW   15:0 ``W``, 1 .. 65535 cycles; bits 31:16 must be 0
-0x04    EXPECTED         RW   expected period, 2^27 .. 2^32 - 2^24 cycles
-0x05    TOLERANCE        RW   0 .. 2^24 - 1 cycles
+0x04    EXPECTED         RW   expected period, 2^(F+1) .. 2^32 - 2^24 cycles
+0x05    TOLERANCE        RW   cycles, below 2^24 and below 2^(F-1)
 0x06    LOCK             RW   7:0 ``N`` (1 .. 255), 15:8 ``M`` (1 .. 255); bits 31:16 ignored
 0x07    SECONDS_NEXT     RW   seconds of the next pulse; a write sets load pending
 0x08    STATUS           RO   1:0 state, 2 locked, 3 holdover, 4 load pending, 5 reference
@@ -359,7 +372,8 @@ address name             type contents
 0x10    CNT_GOOD         RO   good pulses
 0x11    CNT_EARLY        RO   early pulses
 0x12    CNT_MISSING      RO   generated pulses
-0x13    CNT_GLITCH       RO   glitch-filter runs shorter than ``W`` (either level)
+0x13    CNT_GLITCH       RO   glitch-filter runs shorter than ``W`` (either level), and lost
+                              edges (below)
 0x14    CNT_DROPPED      RO   records dropped
 0x15    CNT_BLOCKS       RO   blocks exposed
 ======= ================ ==== ==================================================================

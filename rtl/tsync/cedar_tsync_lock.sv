@@ -196,7 +196,7 @@ module cedar_tsync_lock (
                    decide && state_q == LOCK_SEARCH |-> state_next inside {LOCK_SEARCH, LOCK_TRACK})
   else $error("cedar_tsync_lock: SEARCH left other than to TRACK");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   decide && state_next == LOCK_LOCKED |->
+                   decide && state_q != LOCK_LOCKED && state_next == LOCK_LOCKED |->
                    decided_class == CLASS_GOOD && (state_q != LOCK_TRACK ||
                    good_next_run == lock_count_i))
   else $error("cedar_tsync_lock: LOCKED entered other than by the N-th good pulse");

@@ -215,43 +215,57 @@ Lock state machine
 
 ::
 
-                  first                good (run + 1 = N)
-       ┌────────┐ ──────► ┌────────┐ ───────────────────► ┌────────┐ ◄──┐ good, early
-       │ SEARCH │         │ TRACK  │                      │ LOCKED │ ───┘
-       └────────┘ ◄────── └────────┘ ◄─── good ───┐       └────────┘
-        ▲  ▲ missing      ▲ │ good (run+1 < N),    │          │ missing (M > 1)
-        │  │ (no change)  │ │ early: run = 0,      │          ▼
-        │  │              └─┘ missing: run = 0,    │       ┌──────────┐ ◄──┐ early,
-        │  │                   misses + 1          └────── │ HOLDOVER │ ───┘ missing
-        │  └── missing: misses + 1 = M (TRACK, HOLDOVER),  └──────────┘      (misses + 1 < M)
-        │        missing with M = 1 (LOCKED)
-        └───── CMD.resync (any state)
+                first                   good, good run >= N
+   ┌────────┐ ─────────────► ┌────────┐ ─────────────────────► ┌────────┐ ◄──┐ good,
+   │ SEARCH │                │ TRACK  │                        │ LOCKED │ ───┘ early
+   └────────┘ ◄───────────── └────────┘                        └────────┘
+    ▲  ▲   ▲   missing,       │     ▲                       missing, │    ▲
+    │  │   │   misses >= M    └─────┘ good (good run < N),  misses   │    │ good
+    │  │   │                          early, missing        < M      ▼    │
+    │  │   │                          (misses < M)             ┌──────────┐ ◄──┐ early, missing
+    │  │   └─── missing, misses >= M (LOCKED with M = 1, ───── │ HOLDOVER │ ───┘ (misses < M)
+    │  │        HOLDOVER)                                      └──────────┘
+    │  └─ missing (SEARCH stays; holdover continues)
+    └──── CMD.resync, from any state
 
 ======== ================= ======================================================
-state    event             next state and counts
+state    event             next state
 ======== ================= ======================================================
-SEARCH   first             TRACK; good run 0, misses 0
+SEARCH   first             TRACK
 SEARCH   missing           SEARCH (a reference exists: holdover continues)
-TRACK    good              LOCKED if good run + 1 = N, else TRACK; good run + 1;
-                           misses 0
-TRACK    early             TRACK; good run 0
-TRACK    missing           SEARCH if misses + 1 = M, else TRACK; good run 0;
-                           misses + 1
-LOCKED   good, early       LOCKED; misses 0 on good
-LOCKED   missing           SEARCH if M = 1, else HOLDOVER; misses 1
-HOLDOVER good              LOCKED; misses 0
+TRACK    good              LOCKED if good run >= N after the pulse, else TRACK
+TRACK    early             TRACK
+TRACK    missing           SEARCH if misses >= M after the pulse, else TRACK
+LOCKED   good, early       LOCKED
+LOCKED   missing           SEARCH if misses >= M after the pulse (M = 1), else
+                           HOLDOVER
+HOLDOVER good              LOCKED
 HOLDOVER early             HOLDOVER
-HOLDOVER missing           SEARCH if misses + 1 = M, else HOLDOVER; misses + 1
-any      CMD.resync        SEARCH; good run 0, misses 0 (the reference is kept)
+HOLDOVER missing           SEARCH if misses >= M after the pulse, else HOLDOVER
+any      CMD.resync        SEARCH
 ======== ================= ======================================================
 
-Good run and misses saturate at 255. In ``SEARCH`` every real pulse is *first*, so after a
-phase jump of the time pulse, or a resync, the next pulse becomes the reference. The state
-changes only at a pulse event or at a resync. A resync takes effect at the end of the first
-cycle, from the one after the ``CMD`` write's access cycle, in which no pulse is being decided
-(decisions are at least two cycles apart). ``STATUS.locked`` is high in ``LOCKED`` and
-``HOLDOVER``; ``STATUS.holdover`` is high while the last pulse that was not early was a
-generated one. ``N`` and ``M`` are read from ``LOCK`` at each pulse event.
+*Good run* and *misses* count pulses in a row (8 bits, saturating at 255), updated at each
+pulse event before the state's condition is read:
+
+=========== ==================== ====================
+class       good run             misses
+=========== ==================== ====================
+first       0                    0
+good        + 1                  0
+early       0                    unchanged
+missing     0                    + 1
+resync      0                    0
+=========== ==================== ====================
+
+The conditions read "at least", so a lower ``N`` or ``M`` written while a run is counted takes
+effect at the next pulse. In ``SEARCH`` every real pulse is *first*, so after a phase jump of
+the time pulse, or a resync, the next pulse becomes the reference. The state changes only at a
+pulse event or at a resync. A resync takes effect at the end of the first cycle, from the one
+after the ``CMD`` write's access cycle, in which no pulse is being decided (decisions are at
+least two cycles apart). ``STATUS.locked`` is high in ``LOCKED`` and ``HOLDOVER``;
+``STATUS.holdover`` is high while the last pulse that was not early was a generated one.
+``N`` and ``M`` are read from ``LOCK`` at each pulse event.
 
 Mission time: seconds
 ---------------------

@@ -77,16 +77,14 @@ module cedar_tsync_lock (
   assign good_next_run = (good_run_q == RUN_MAX) ? RUN_MAX : good_run_q + RUN_W'(1);
   assign miss_next_run = (misses_q == RUN_MAX) ? RUN_MAX : misses_q + RUN_W'(1);
 
-  // Lock state machine: the specification's transition table, row by row.
+  // Good run and misses count pulses in a row; a pulse of another class breaks the run (an
+  // early pulse leaves the misses as they are).
   always_comb begin
-    state_next    = state_q;
-    good_run_next = good_run_q;
+    good_run_next = '0;
     misses_next   = misses_q;
     holdover_next = holdover_q;
     unique case (decided_class)
       CLASS_FIRST: begin
-        state_next    = LOCK_TRACK;
-        good_run_next = '0;
         misses_next   = '0;
         holdover_next = 1'b0;
       end
@@ -94,34 +92,37 @@ module cedar_tsync_lock (
         good_run_next = good_next_run;
         misses_next   = '0;
         holdover_next = 1'b0;
+      end
+      CLASS_EARLY: begin
+      end
+      CLASS_MISSING: begin
+        misses_next   = miss_next_run;
+        holdover_next = 1'b1;
+      end
+    endcase
+  end
+
+  // Lock state machine: the specification's transition table, row by row. The counts are
+  // compared with "at least", so lowering N or M takes effect at the next pulse.
+  always_comb begin
+    state_next = state_q;
+    unique case (decided_class)
+      CLASS_FIRST: state_next = LOCK_TRACK;
+      CLASS_GOOD: begin
         if (state_q == LOCK_TRACK) begin
-          state_next = (good_next_run == lock_count_i) ? LOCK_LOCKED : LOCK_TRACK;
+          state_next = (good_next_run >= lock_count_i) ? LOCK_LOCKED : LOCK_TRACK;
         end else begin
           state_next = LOCK_LOCKED;
         end
       end
       CLASS_EARLY: begin
-        if (state_q == LOCK_TRACK) begin
-          good_run_next = '0;
-        end
       end
       CLASS_MISSING: begin
-        holdover_next = 1'b1;
         unique case (state_q)
-          LOCK_SEARCH: begin
-          end
-          LOCK_TRACK: begin
-            good_run_next = '0;
-            misses_next   = miss_next_run;
-            state_next    = (miss_next_run == loss_count_i) ? LOCK_SEARCH : LOCK_TRACK;
-          end
-          LOCK_LOCKED: begin
-            misses_next = RUN_W'(1);
-            state_next  = (loss_count_i == RUN_W'(1)) ? LOCK_SEARCH : LOCK_HOLDOVER;
-          end
-          LOCK_HOLDOVER: begin
-            misses_next = miss_next_run;
-            state_next  = (miss_next_run == loss_count_i) ? LOCK_SEARCH : LOCK_HOLDOVER;
+          LOCK_SEARCH: state_next = LOCK_SEARCH;
+          LOCK_TRACK:  state_next = (miss_next_run >= loss_count_i) ? LOCK_SEARCH : LOCK_TRACK;
+          LOCK_LOCKED, LOCK_HOLDOVER: begin
+            state_next = (miss_next_run >= loss_count_i) ? LOCK_SEARCH : LOCK_HOLDOVER;
           end
         endcase
       end
@@ -198,7 +199,7 @@ module cedar_tsync_lock (
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    decide && state_q != LOCK_LOCKED && state_next == LOCK_LOCKED |->
                    decided_class == CLASS_GOOD && (state_q != LOCK_TRACK ||
-                   good_next_run == lock_count_i))
+                   good_next_run >= lock_count_i))
   else $error("cedar_tsync_lock: LOCKED entered other than by the N-th good pulse");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    decide && state_next == LOCK_HOLDOVER |->
@@ -206,7 +207,7 @@ module cedar_tsync_lock (
   else $error("cedar_tsync_lock: HOLDOVER entered other than by a missing pulse");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    decide && state_q != LOCK_SEARCH && state_next == LOCK_SEARCH |->
-                   decided_class == CLASS_MISSING && misses_next == loss_count_i)
+                   decided_class == CLASS_MISSING && misses_next >= loss_count_i)
   else $error("cedar_tsync_lock: lock lost other than after M misses in a row");
   // A classified event from the window is never later than the window.
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -546,6 +546,18 @@ int ctm_step(ctm_model_t *model, int pin_at_end, int source_busy) {
   model->sync2 = model->sync1;
   model->sync1 = pin_at_end ? 1 : 0;
   if (confirm) {
+    /* An edge confirmed while an earlier one still waits for its class is lost (counted
+     * with the glitches, never classified). */
+    for (index = 0; index < model->edges; index++) {
+      if (model->edge_event[index] >= t + 1u) {
+        confirm = 0;
+      }
+    }
+    if (!confirm) {
+      model->cnt_glitch = saturate_inc(model->cnt_glitch, CTM_COUNT_MAX);
+    }
+  }
+  if (confirm) {
     if (model->edges >= 4u) {
       snprintf(model->error, sizeof(model->error), "cycle %llu: too many edges in flight",
                (unsigned long long)t);

@@ -74,7 +74,7 @@ typedef struct {
   uint32_t tolerance;
   uint32_t lock_count;
   uint32_t loss_count;
-  uint32_t frac_log2;    /* 58 in the specification */
+  uint32_t frac_log2;    /* 32 + F (fraction_sub_bits): 58 for flight */
   uint32_t expected_min; /* legal range of EXPECTED */
   uint32_t expected_max;
   uint32_t tolerance_max;

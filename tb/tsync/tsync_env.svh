@@ -1,0 +1,687 @@
+// tsync_env: the per-cycle monitor (mission time, register port, pulse events and interrupt
+// against the C model), the time-pulse source with edges at any real-time offset, the block
+// checks against the model's blocks with the latched local time of every real pulse measured
+// against its true edge time, and the tests of the timestamp synchronizer bench.
+
+typedef class tsync_env;
+
+class tsync_checker extends cedar_block_checker;
+  protected tsync_env env;
+
+  function new(tsync_env owner);
+    env = owner;
+  endfunction
+
+  virtual function void check_block(cedar_block blk);
+    env.check_block(blk);
+  endfunction
+endclass
+
+// One pulse event of the model, kept for the checks at the end of a test.
+typedef struct {
+  longint unsigned cycle;
+  longint unsigned local_time;
+  int unsigned     pulse_class;
+  int unsigned     state;
+  bit [31:0]       words[4];
+  bit              dropped;
+} tsync_event_t;
+
+class tsync_env;
+  localparam tsync_cfg_t CFG = TB_CFG;
+  localparam longint unsigned CYCLE_PS = 2500;
+  localparam longint unsigned PERIOD = longint'(CFG.expected_period);
+  localparam longint unsigned TOL = longint'(CFG.tolerance);
+  localparam int unsigned QUIET_CYCLES = 48;  // after an event before register reads
+  localparam logic [31:0] STATUS_WRITER_BITS = 32'h0000_00C0;  // ring full, flush pending
+
+  virtual tsync_if vif;
+  cedar_sram_model sram;
+  cedar_block_consumer consumer;
+  tsync_checker block_checker;
+  tsync_reg_master regs;
+  chandle model;
+  chandle blocks;
+  cedar_rng_pkg::cedar_rng rng;
+  int unsigned seed;
+
+  // ---- time base ----
+  bit in_reset;
+  longint cycle_signed;  // cycle that the next rising edge ends (negative: before cycle 0)
+  longint unsigned cycle;  // cycles since reset release modelled so far
+  longint unsigned t_e0_ps;  // time of the rising edge at which rst_n was released
+  longint unsigned edges_total;
+  longint unsigned watchdog_edges;
+  int unsigned resets_done;
+
+  // ---- pin source ----
+  longint unsigned plan_time[$];
+  bit plan_level[$];
+  longint unsigned pin_time[$];  // transitions driven, with their levels
+  bit pin_level[$];
+  bit falling_mode;  // the bench's view of CTRL.falling, for the active-level lookup
+  bit plan_busy;
+
+  // ---- events and checks ----
+  tsync_event_t events[$];
+  longint unsigned true_edge_ps[longint unsigned];  // true edge of each real event, by E
+  int unsigned class_count[4];
+  int unsigned dropped_events;
+  longint unsigned last_event_cycle;
+  bit last_event_loaded;
+  longint unsigned mt_prev;
+  bit mt_prev_valid;
+  longint unsigned mt_checked;
+  int unsigned mt_backward_sets;
+  longint unsigned mt_hist[3];
+  bit mt_resolve;
+  longint unsigned mt_cand[3];
+  bit mt_cand_valid;
+  bit [31:0] mt_seconds_read;
+  int unsigned reg_reads_checked;
+  int unsigned reg_writes_checked;
+  int unsigned slverr_checked;
+  int unsigned blocks_checked;
+  int unsigned records_checked;
+  int unsigned accuracy_checked;
+  longint worst_err_ps;  // largest |true edge - start of cycle E|
+  longint min_err_ps;
+  longint max_err_ps;
+  // interrupt
+  bit irq_prev;
+  int unsigned irq_run;
+  int unsigned irq_rises;
+  longint unsigned last_exposed_cycle;
+  bit pulse_irq_on;
+  longint unsigned irq_due[$];  // pulse events that must see irq within 8 cycles
+  int unsigned irq_pulse_seen;
+
+  function new(virtual tsync_if tsync_vif, virtual cedar_mem_if port_vif, int unsigned test_seed);
+    vif = tsync_vif;
+    seed = test_seed;
+    rng = new(64'h3C6E_F372_FE94_F82B ^ {32'h0, test_seed});
+    sram = new(port_vif, test_seed * 7 + 3);
+    sram.max_outstanding = 1;
+    sram.set_grant(70, 6);
+    consumer = new(sram, CFG.ctrl_base, CFG.ring_base, int'(CFG.ring_blocks), test_seed * 11 + 5);
+    block_checker = new(this);
+    consumer.block_check = block_checker;
+    regs = new(tsync_vif, test_seed * 13 + 1);
+    model = ctm_dpi_new(
+        int'(CFG.filter_width),
+        CFG.expected_period,
+        CFG.tolerance,
+        int'(CFG.lock_count),
+        int'(CFG.loss_count),
+        32 + TB_SUB_BITS,
+        TB_EXPECTED_MIN,
+        EXPECTED_MAX,
+        TB_TOLERANCE_LIMIT - 1,
+        int'(CFG.ring_blocks),
+        int'(CFG.ring_base),
+        int'(CFG.ctrl_base)
+    );
+    if (model == null) $fatal(1, "tb_tsync: the model refused the configuration");
+    blocks = ctm_dpi_blocks(model);
+    watchdog_edges = 2_000_000;
+    edges_total = 0;
+    resets_done = 0;
+    in_reset = 1'b1;
+    cycle_signed = -3;
+    cycle = 0;
+    t_e0_ps = 0;
+    falling_mode = 1'b0;
+    plan_busy = 1'b0;
+    dropped_events = 0;
+    mt_backward_sets = 0;
+    mt_checked = 0;
+    reg_reads_checked = 0;
+    reg_writes_checked = 0;
+    slverr_checked = 0;
+    blocks_checked = 0;
+    records_checked = 0;
+    accuracy_checked = 0;
+    worst_err_ps = 0;
+    min_err_ps = 0;
+    max_err_ps = 0;
+    irq_rises = 0;
+    irq_pulse_seen = 0;
+    foreach (class_count[index]) class_count[index] = 0;
+    clear_run_state();
+  endfunction
+
+  function int unsigned rand32();
+    return rng.next32();
+  endfunction
+
+  function int unsigned rand_range(int unsigned low, int unsigned high);
+    if (high <= low) return low;
+    return low + rand32() % (high - low + 1);
+  endfunction
+
+  function longint unsigned now_ps();
+    return longint'($realtime * 1000.0 + 0.5);
+  endfunction
+
+  // Start of cycle c (cycle 0 begins at the second rising edge after the release edge).
+  function longint unsigned cycle_start_ps(longint unsigned at_cycle);
+    return t_e0_ps + (at_cycle + 2) * CYCLE_PS;
+  endfunction
+
+  function void clear_run_state();
+    last_event_cycle = 0;
+    last_event_loaded = 1'b0;
+    mt_prev_valid = 1'b0;
+    mt_resolve = 1'b0;
+    mt_cand_valid = 1'b0;
+    irq_prev = 1'b0;
+    irq_run = 0;
+    last_exposed_cycle = 0;
+    pulse_irq_on = 1'b0;
+    irq_due.delete();
+    true_edge_ps.delete();
+    falling_mode = 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Start, reset
+  // ---------------------------------------------------------------------------------------
+  task start();
+    vif.rst_n = 1'b0;
+    vif.time_pulse = 1'b0;
+    vif.sample_strobe <= 1'b0;
+    regs.drive_idle();
+    sram.set_reset(1'b1);
+    sram.start();
+    consumer.start();
+    fork
+      run();
+    join_none
+  endtask
+
+  // Reset asserted at a random point inside a cycle (asynchronous), released at a rising
+  // edge after `cycles` cycles.
+  task reset_block(int unsigned cycles);
+    #(real'(rand_range(100, 2400)) / 1000.0);
+    vif.rst_n = 1'b0;
+    repeat (cycles) @(posedge vif.clk_i);
+    vif.rst_n <= 1'b1;
+    @(posedge vif.clk_i);
+    repeat (3) @(posedge vif.clk_i);
+  endtask
+
+  protected task run();
+    forever begin
+      @(posedge vif.clk_i);
+      step();
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Per-cycle monitor: at each rising edge, the cycle that ends is checked and modelled.
+  // ---------------------------------------------------------------------------------------
+  protected function void step();
+    int result;
+    longint unsigned mt_dut;
+    longint unsigned mt_model;
+    edges_total++;
+    if (edges_total > watchdog_edges) begin
+      $fatal(1, "tb_tsync: watchdog: test did not finish in %0d cycles", watchdog_edges);
+    end
+    if (vif.rst_n !== 1'b1) begin
+      if (!in_reset) begin
+        resets_done++;
+        in_reset = 1'b1;
+      end
+      sram.set_reset(1'b1);
+      consumer.reset();
+      ctm_dpi_reset(model);
+      clear_run_state();
+      plan_time.delete();
+      plan_level.delete();
+      cycle_signed = -3;
+      cycle = 0;
+      vif.sample_strobe <= 1'b0;
+      return;
+    end
+    if (in_reset) begin
+      // The first edge that sees rst_n high is the release edge (the bench releases rst_n by a
+      // nonblocking write at an edge, so this edge is the one after it).
+      in_reset = 1'b0;
+      t_e0_ps = now_ps() - CYCLE_PS;
+      cycle_signed = -2;
+    end
+    if (cycle_signed < 0) begin
+      if (vif.rst_sync_n !== 1'b0) begin
+        $fatal(1, "tb_tsync: internal reset released before cycle 0 (edge %0d)", cycle_signed);
+      end
+      check_reset_outputs();
+      if (cycle_signed == -1) sram.set_reset(1'b0);
+      cycle_signed++;
+      vif.sample_strobe <= 1'b0;
+      return;
+    end
+    if (vif.rst_sync_n !== 1'b1)
+      $fatal(1, "tb_tsync: cycle %0d: internal reset not released", cycle);
+
+    // Mission time of this cycle, against the model; never backwards outside a time set.
+    mt_dut   = vif.mission_time;
+    mt_model = ctm_dpi_mission_time(model);
+    if ($isunknown(vif.mission_time) || mt_dut != mt_model) begin
+      $fatal(1, "tb_tsync: cycle %0d: mission_time_o %h, model %h", cycle, vif.mission_time,
+             mt_model);
+    end
+    if (mt_prev_valid && mt_dut < mt_prev) begin
+      if (!(last_event_loaded && cycle == last_event_cycle + 2)) begin
+        $fatal(1, "tb_tsync: cycle %0d: mission time went backwards (%h -> %h)", cycle, mt_prev,
+               mt_dut);
+      end
+      mt_backward_sets++;
+    end
+    mt_prev = mt_dut;
+    mt_prev_valid = 1'b1;
+    mt_checked++;
+    mt_hist[0] = mt_hist[1];
+    mt_hist[1] = mt_dut;
+
+    monitor_registers();
+    check_irq();
+
+    result = ctm_dpi_step(model, vif.time_pulse === 1'b1, vif.rec_valid === 1'b1);
+    if (result < 0) $fatal(1, "tb_tsync: model: %s", ctm_dpi_error(model));
+    if (result == 1) on_event();
+    if (mt_resolve) begin
+      mt_cand[0] = mt_hist[0];
+      mt_cand[1] = mt_hist[1];
+      mt_cand[2] = ctm_dpi_mission_time(model);
+      mt_cand_valid = 1'b0;
+      for (int index = 0; index < 3; index++) begin
+        if (mt_cand[index][63:32] == mt_seconds_read) mt_cand_valid = 1'b1;
+      end
+      if (!mt_cand_valid) begin
+        $fatal(1, "tb_tsync: cycle %0d: MT_SECONDS read %0d, mission seconds %0d/%0d/%0d", cycle,
+               mt_seconds_read, mt_cand[0][63:32], mt_cand[1][63:32], mt_cand[2][63:32]);
+      end
+      mt_resolve = 1'b0;
+    end
+
+    vif.sample_strobe <= ((cycle + 1) % 4 == 3);
+    cycle++;
+    cycle_signed++;
+  endfunction
+
+  protected function void check_reset_outputs();
+    if (vif.irq !== 1'b0 || vif.mission_time !== '0) begin
+      $fatal(1, "tb_tsync: in reset: irq_o %b, mission_time_o %h", vif.irq, vif.mission_time);
+    end
+  endfunction
+
+  // A register access whose access phase ends in this cycle, against the model.
+  protected function void monitor_registers();
+    reg_req_t req = vif.reg_req;
+    reg_rsp_t rsp = vif.reg_rsp;
+    int unsigned addr;
+    int expect_err;
+    int unsigned want;
+    if (!(req.sel === 1'b1 && req.enable === 1'b1 && rsp.ready === 1'b1)) return;
+    addr = int'(req.addr[REG_ADDR_W-1:0]);
+    if (req.write) begin
+      expect_err = ctm_dpi_reg_write(model, addr, req.wdata);
+      if (rsp.slverr !== 1'(expect_err)) begin
+        $fatal(1, "tb_tsync: cycle %0d: write 0x%08h to register 0x%02h: slverr %b, model %0d",
+               cycle, req.wdata, addr, rsp.slverr, expect_err);
+      end
+      if (expect_err == 0 && addr == int'(REG_CMD) && req.wdata[CMD_FLUSH]) begin
+        void'(ctm_dpi_flush(model));
+      end
+      if (expect_err == 0 && addr == int'(REG_CTRL)) begin
+        falling_mode = req.wdata[CTRL_FALLING];
+        pulse_irq_on = req.wdata[CTRL_PULSE_IRQ];
+      end
+      reg_writes_checked++;
+    end else begin
+      expect_err = ctm_dpi_reg_read(model, addr, want);
+      if (rsp.slverr !== 1'(expect_err)) begin
+        $fatal(1, "tb_tsync: cycle %0d: read of register 0x%02h: slverr %b, model %0d", cycle,
+               addr, rsp.slverr, expect_err);
+      end
+      if (expect_err == 0) begin
+        if (addr == int'(REG_MT_SECONDS)) begin
+          mt_seconds_read = rsp.rdata;
+          mt_resolve = 1'b1;
+        end else if (addr == int'(REG_MT_FRACTION)) begin
+          bit found = 1'b0;
+          if (!mt_cand_valid) $fatal(1, "tb_tsync: MT_FRACTION read without MT_SECONDS");
+          for (int index = 0; index < 3; index++) begin
+            if (mt_cand[index][63:32] == mt_seconds_read && mt_cand[index][31:0] == rsp.rdata)
+              found = 1'b1;
+          end
+          if (!found) begin
+            $fatal(
+                1,
+                "tb_tsync: cycle %0d: MT_SECONDS/MT_FRACTION %0d/%h is not the mission time of the read cycle (%h %h %h)",
+                cycle, mt_seconds_read, rsp.rdata, mt_cand[0], mt_cand[1], mt_cand[2]);
+          end
+        end else begin
+          logic [31:0] mask = (addr == int'(REG_STATUS)) ? ~STATUS_WRITER_BITS : '1;
+          if ($isunknown(rsp.rdata) || (rsp.rdata & mask) != (want & mask)) begin
+            $fatal(1, "tb_tsync: cycle %0d: register 0x%02h reads 0x%08h, model 0x%08h", cycle,
+                   addr, rsp.rdata, want);
+          end
+        end
+      end
+      reg_reads_checked++;
+    end
+    if (expect_err != 0) slverr_checked++;
+  endfunction
+
+  // irq_o rises only after a block exposure or, with CTRL.pulse_irq, a pulse event; every
+  // pulse event with CTRL.pulse_irq sees it within eight cycles.
+  protected function void check_irq();
+    bit irq_now = vif.irq;
+    if ($isunknown(vif.irq)) $fatal(1, "tb_tsync: cycle %0d: irq_o unknown", cycle);
+    if (irq_now && !irq_prev) begin
+      bit cause = (consumer.exposed > 0 && cycle <= last_exposed_cycle + 6);
+      foreach (irq_due[index]) if (cycle > irq_due[index] && cycle <= irq_due[index] + 8) cause = 1;
+      if (!cause) $fatal(1, "tb_tsync: cycle %0d: irq_o rose without a cause", cycle);
+      irq_rises++;
+    end
+    if (irq_now) begin
+      for (int index = irq_due.size() - 1; index >= 0; index--) begin
+        if (cycle > irq_due[index]) begin
+          irq_due.delete(index);
+          irq_pulse_seen++;
+        end
+      end
+      irq_run++;
+    end else begin
+      if (irq_run != 0 && irq_run < int'(CFG.irq_pulse_cycles)) begin
+        $fatal(1, "tb_tsync: cycle %0d: irq_o high %0d cycles, shorter than %0d", cycle, irq_run,
+               CFG.irq_pulse_cycles);
+      end
+      irq_run = 0;
+    end
+    foreach (irq_due[index]) begin
+      if (cycle > irq_due[index] + 8) begin
+        $fatal(1, "tb_tsync: cycle %0d: no irq_o after the pulse event of cycle %0d", cycle,
+               irq_due[index]);
+      end
+    end
+    irq_prev = irq_now;
+  endfunction
+
+  // A pulse event of the model in this cycle.
+  protected function void on_event();
+    tsync_event_t event_info;
+    event_info.cycle = cycle;
+    event_info.local_time = ctm_dpi_event_local_time(model);
+    event_info.pulse_class = ctm_dpi_event_class(model);
+    for (int index = 0; index < 4; index++)
+    event_info.words[index] = ctm_dpi_event_word(model, index);
+    event_info.state   = (event_info.words[2] >> 20) & 3;
+    event_info.dropped = ctm_dpi_event_dropped(model) != 0;
+    events.push_back(event_info);
+    class_count[event_info.pulse_class]++;
+    if (event_info.dropped) dropped_events++;
+    last_event_cycle  = cycle;
+    last_event_loaded = event_info.words[2][24+4];
+    if (pulse_irq_on) irq_due.push_back(cycle);
+    if (event_info.pulse_class != 3) begin
+      longint unsigned edge_ps;
+      if (!find_true_edge(event_info.local_time, edge_ps)) begin
+        $fatal(1, "tb_tsync: cycle %0d: pulse event with no active pin edge before cycle %0d",
+               cycle, event_info.local_time);
+      end
+      true_edge_ps[event_info.local_time] = edge_ps;
+    end
+  endfunction
+
+  // The last transition to the active level at or before the end of cycle `at_cycle`.
+  function bit find_true_edge(longint unsigned at_cycle, output longint unsigned edge_ps);
+    longint unsigned limit = cycle_start_ps(at_cycle + 1);
+    bit active = !falling_mode;
+    for (int index = pin_time.size() - 1; index >= 0; index--) begin
+      if (pin_time[index] <= limit && pin_level[index] == active) begin
+        edge_ps = pin_time[index];
+        return 1'b1;
+      end
+    end
+    edge_ps = 0;
+    return 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Blocks: every word against the model; every real pulse's latched local time against
+  // its true edge time.
+  // ---------------------------------------------------------------------------------------
+  function void check_block(cedar_block blk);
+    int unsigned count;
+    last_exposed_cycle = cycle;
+    ctm_dpi_block_exposed(model);
+    if (cbm_dpi_pending(blocks) == 0) begin
+      $fatal(1, "tb_tsync: cycle %0d: block %0d exposed, the model expects none", cycle,
+             blk.block_number);
+    end
+    if (cbm_dpi_head_sequence(
+            blocks
+        ) != blk.block_number || cbm_dpi_head_address(
+            blocks
+        ) != blk.address) begin
+      $fatal(1, "tb_tsync: block %0d at %06h, model expects block %0d at %06h", blk.block_number,
+             blk.address, cbm_dpi_head_sequence(blocks), cbm_dpi_head_address(blocks));
+    end
+    for (int unsigned word = 0; word < BLOCK_WORDS; word++) begin
+      int unsigned want = cbm_dpi_head_word(blocks, word);
+      if (blk.words[word] != want) begin
+        $fatal(1, "tb_tsync: block %0d word %0d (record %0d word %0d): 0x%08h, model 0x%08h",
+               blk.block_number, word, (word - HEADER_WORDS) / 4, (word - HEADER_WORDS) % 4,
+               blk.words[word], want);
+      end
+    end
+    cbm_dpi_pop(blocks);
+    blocks_checked++;
+    count = blk.words[2];
+    for (int unsigned record = 0; record < count; record++) begin
+      int unsigned base = HEADER_WORDS + 4 * record;
+      bit [31:0] word2 = blk.words[base+2];
+      longint unsigned local_time = {word2[15:0], blk.words[base+1], word2[17:16]};
+      records_checked++;
+      if (word2[24+2] == 1'b0) check_accuracy(local_time);
+    end
+  endfunction
+
+  function void check_accuracy(longint unsigned local_time);
+    longint err_ps;
+    if (!true_edge_ps.exists(local_time)) begin
+      $fatal(1, "tb_tsync: a real pulse's record has local time %0d with no true edge known",
+             local_time);
+    end
+    err_ps = longint'(true_edge_ps[local_time]) - longint'(cycle_start_ps(local_time));
+    if (err_ps <= -longint'(CYCLE_PS) || err_ps >= longint'(CYCLE_PS)) begin
+      $fatal(1, "tb_tsync: local time %0d starts %0d ps from the true edge (one cycle is %0d ps)",
+             local_time, -err_ps, CYCLE_PS);
+    end
+    if (accuracy_checked == 0 || err_ps < min_err_ps) min_err_ps = err_ps;
+    if (accuracy_checked == 0 || err_ps > max_err_ps) max_err_ps = err_ps;
+    if ((err_ps < 0 ? -err_ps : err_ps) > worst_err_ps)
+      worst_err_ps = err_ps < 0 ? -err_ps : err_ps;
+    accuracy_checked++;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Time-pulse source
+  // ---------------------------------------------------------------------------------------
+  // The pin changes at an absolute time; offsets inside a cycle are 1 .. 2499 ps after its
+  // start, so that no change coincides with a rising edge.
+  function void plan_change(longint unsigned at_ps, bit level);
+    int index = plan_time.size();
+    while (index > 0 && plan_time[index-1] > at_ps) index--;
+    plan_time.insert(index, at_ps);
+    plan_level.insert(index, level);
+  endfunction
+
+  // An active pulse whose leading edge lies in cycle `at_cycle`, offset_ps into it, lasting
+  // width_cycles cycles plus a random fraction.
+  function void plan_pulse(longint unsigned at_cycle, int unsigned offset_ps,
+                           longint unsigned width_cycles);
+    longint unsigned lead = cycle_start_ps(at_cycle) + offset_ps;
+    longint unsigned trail = lead + width_cycles * CYCLE_PS + rand_range(0, 2) * 100;
+    bit active = !falling_mode;
+    if (offset_ps == 0 || offset_ps >= CYCLE_PS) $fatal(1, "tb_tsync: bad pulse offset");
+    if ((trail - t_e0_ps) % CYCLE_PS == 0) trail += 7;
+    plan_change(lead, active);
+    plan_change(trail, !active);
+  endfunction
+
+  function int unsigned random_offset();
+    return rand_range(1, CYCLE_PS - 1);
+  endfunction
+
+  task run_plan();
+    plan_busy = 1'b1;
+    while (plan_time.size() > 0) begin
+      longint unsigned at_ps = plan_time[0];
+      bit level = plan_level[0];
+      longint unsigned now = now_ps();
+      if (at_ps < now)
+        $fatal(1, "tb_tsync: pin change planned in the past (%0d < %0d ps)", at_ps, now);
+      #(real'(at_ps - now) / 1000.0);
+      if (plan_time.size() == 0) break;  // a reset discarded the plan
+      void'(plan_time.pop_front());
+      void'(plan_level.pop_front());
+      vif.time_pulse = level;
+      pin_time.push_back(now_ps());
+      pin_level.push_back(level);
+    end
+    plan_busy = 1'b0;
+  endtask
+
+  task wait_cycles(longint unsigned count);
+    repeat (count) @(posedge vif.clk_i);
+  endtask
+
+  task wait_until_cycle(longint unsigned at_cycle);
+    while (cycle < at_cycle || in_reset) @(posedge vif.clk_i);
+  endtask
+
+  // Waits for the model's next pulse event and a quiet stretch after it.
+  task wait_event(int unsigned quiet = QUIET_CYCLES);
+    int unsigned seen = events.size();
+    while (events.size() == seen) @(posedge vif.clk_i);
+    wait_cycles(quiet);
+  endtask
+
+  // Reads every register (the monitor compares each with the model). At a quiet time only.
+  task read_all();
+    logic [31:0] data;
+    for (int unsigned addr = 0; addr < 16'h16; addr++) begin
+      bit expect_err = 1'b0;
+      regs.read(REG_ADDR_W'(addr), data, expect_err);
+    end
+  endtask
+
+  task write_reg(logic [7:0] addr, logic [31:0] data, bit expect_err = 1'b0);
+    regs.write(addr, data, expect_err);
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // End of a test
+  // ---------------------------------------------------------------------------------------
+  task finish(bit need_records = 1'b1);
+    longint unsigned deadline;
+    wait_cycles(QUIET_CYCLES);
+    write_reg(REG_CMD, 32'h1);
+    deadline = cycle + 200_000;
+    while (cbm_dpi_pending(
+        blocks
+    ) != 0) begin
+      if (cycle > deadline) $fatal(1, "tb_tsync: blocks not exposed after the final flush");
+      @(posedge vif.clk_i);
+    end
+    wait_cycles(200);
+    if (cbm_dpi_open_records(blocks) != 0) begin
+      $fatal(1, "tb_tsync: %0d records still open in the model after the final flush",
+             cbm_dpi_open_records(blocks));
+    end
+    read_all();
+    consumer.final_check();
+    if (mt_checked == 0) $fatal(1, "tb_tsync: no mission time checked");
+    if (need_records && (records_checked == 0 || blocks_checked == 0)) begin
+      $fatal(1, "tb_tsync: no record checked in a block");
+    end
+    $display(
+        "tb_tsync: %0d cycles, %0d pulse events (first %0d, good %0d, early %0d, generated %0d, dropped %0d), %0d blocks, %0d records checked",
+        cycle, events.size(), class_count[0], class_count[1], class_count[2], class_count[3],
+        dropped_events, blocks_checked, records_checked);
+    $display(
+        "tb_tsync: %0d register reads and %0d writes checked (%0d slverr), %0d cycles of mission time checked, %0d time sets backwards",
+        reg_reads_checked, reg_writes_checked, slverr_checked, mt_checked, mt_backward_sets);
+    if (accuracy_checked > 0) begin
+      $display(
+          "tb_tsync: local time of %0d real pulses: true edge minus start of the latched cycle %0d .. %0d ps; worst error %0.3f cycles (target below 1)",
+          accuracy_checked, min_err_ps, max_err_ps, real'(worst_err_ps) / real'(CYCLE_PS));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------------------
+  task run_test(string name);
+    if (name == "model_selftest") begin
+      int failures = ctm_dpi_selftest(1);
+      if (failures != 0) $fatal(1, "tb_tsync: model self-test: %0d failures", failures);
+      return;
+    end
+    start();
+    reset_block(rand_range(2, 6));
+    case (name)
+      "regs":  test_regs();
+      default: $fatal(1, "tb_tsync: unknown test %s", name);
+    endcase
+  endtask
+
+  // Register map: reset values, legal and refused writes at the range limits, read-only and
+  // unmapped addresses, the write-only command register, a reset in operation.
+  task test_regs();
+    logic [31:0] data;
+    wait_cycles(10);
+    read_all();
+    regs.read_expect(REG_ID_ADDR, {BLOCK_ID_MAGIC, BLOCK_TYPE_TSYNC, BLOCK_VERSION_1_0}, "ID");
+    write_reg(REG_CTRL, 32'hFFFF_FFFC);
+    write_reg(REG_CTRL, 32'h0000_0002);
+    write_reg(REG_FILTER_WIDTH, 32'd0, 1'b1);
+    write_reg(REG_FILTER_WIDTH, 32'h0001_0005, 1'b1);
+    write_reg(REG_FILTER_WIDTH, 32'd65535);
+    write_reg(REG_FILTER_WIDTH, 32'd1);
+    write_reg(REG_EXPECTED, TB_EXPECTED_MIN - 1, 1'b1);
+    write_reg(REG_EXPECTED, EXPECTED_MAX + 1, 1'b1);
+    write_reg(REG_EXPECTED, EXPECTED_MAX);
+    write_reg(REG_EXPECTED, TB_EXPECTED_MIN);
+    write_reg(REG_TOLERANCE, TB_TOLERANCE_LIMIT, 1'b1);
+    write_reg(REG_TOLERANCE, 32'd1 << TOLERANCE_W, 1'b1);
+    write_reg(REG_TOLERANCE, TB_TOLERANCE_LIMIT - 1);
+    write_reg(REG_TOLERANCE, 32'd0);
+    write_reg(REG_LOCK, 32'h0000_0300, 1'b1);
+    write_reg(REG_LOCK, 32'h0000_0003, 1'b1);
+    write_reg(REG_LOCK, 32'hABCD_FFFF);
+    write_reg(REG_LOCK, 32'h0000_0101);
+    write_reg(REG_SECONDS_NEXT, 32'hDEAD_BEEF);
+    read_all();
+    for (int unsigned addr = 0; addr < 256; addr++) begin
+      bit read_only = (addr == 0) || (addr >= 8 && addr < 16'h16);
+      bit unmapped = addr >= 16'h16;
+      if (unmapped && addr > 16'h20 && addr != 255 && rand32() % 8 != 0) continue;
+      if (read_only || unmapped) write_reg(REG_ADDR_W'(addr), rand32(), 1'b1);
+      if (unmapped) regs.read(REG_ADDR_W'(addr), data, 1'b1);
+    end
+    read_all();
+    write_reg(REG_CMD, 32'h3);
+    read_all();
+    reset_block(3);
+    read_all();
+    if (slverr_checked < 20 || reg_writes_checked < 30)
+      $fatal(1, "tb_tsync: register test saw too few accesses");
+    finish(1'b0);
+  endtask
+
+endclass

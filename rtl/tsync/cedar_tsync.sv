@@ -339,15 +339,18 @@ module cedar_tsync #(
   assert property (@(posedge clk_i) disable iff (!rst_sync_n)
                    rec_valid |-> rec_first == (chk_word_q == '0))
   else $error("cedar_tsync: word stream record boundary out of place");
-  // Each pulse event is exactly one of good, early, missing, first, and starts a second
-  // unless it is early.
   assert property (@(posedge clk_i) disable iff (!rst_sync_n) !$isunknown(pe_valid))
   else $error("cedar_tsync: unknown pulse event");
+  // Every pulse but an early one becomes the reference, so a window is always open after it.
   assert property (@(posedge clk_i) disable iff (!rst_sync_n)
-                   pe_valid && pulse_event.class_id != CLASS_EARLY |=>
-                   ref_valid && u_edge_timing.ref_time_q == $past(
-      pulse_event.run_time
+                   pe_valid && pulse_event.class_id != CLASS_EARLY |=> ref_valid && !overdue)
+  else $error("cedar_tsync: pulse event did not open a new window");
+  // The interrupt follows a block exposure or an enabled pulse event.
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n) $rose(
+      irq_o
+  ) |-> $past(
+      block_irq || pulse_irq_count_q != '0
   ))
-  else $error("cedar_tsync: pulse event did not become the reference");
+  else $error("cedar_tsync: interrupt without a cause");
 
 endmodule

@@ -155,8 +155,11 @@ module cedar_tsync_edge_timing (
   assign ev_time_o = ev_time_q;
   assign ref_valid_o = ref_valid_q;
   assign overdue_o = overdue_q;
-  // A run in the window, being filtered or confirmed, is decided before a missing pulse is.
-  assign defer_o = (cand_in_window_q && (run_active_i || edge_i)) || (ev_valid_q && ev_in_window_q);
+  // A run in the window, being filtered or confirmed, is decided before a missing pulse is. In
+  // its first cycle the candidate flag is still the previous run's; a run that starts while
+  // overdue is not in the window, and one that starts earlier leaves nothing to defer yet.
+  assign defer_o = (cand_in_window_q && ((run_active_i && !run_start_i) || edge_i)) ||
+      (ev_valid_q && ev_in_window_q);
   assign window_o = window_q;
   assign expected_time_o = expected_time_q;
   assign edge_lost_o = edge_lost_q;

@@ -304,6 +304,9 @@ worth.
   (the generated pulse's event is about ``tolerance`` cycles after the expected time).
 * Hence mission time never goes backwards, except at a pulse that loads a seconds value below
   the previous seconds plus one (a time set by flight software).
+* After reset mission time starts at {0, 0} and runs; without a pulse it holds at
+  {0, ``0xFFFFFFFF``} from one second on, and the first pulse (class first) makes it {1, 0},
+  or {``SECONDS_NEXT``, 0} if written.
 * Before the first good pulse ``S`` is ``floor(2^(32+F) / CFG.expected_period)``; after a generated
   pulse it is kept (holdover at the last measured rate).
 

@@ -267,48 +267,49 @@ const ctm_pulse_t *ctm_event(const ctm_model_t *model) {
 
 const char *ctm_error(const ctm_model_t *model) { return model->error; }
 
-/* ---- lock state machine: one pulse event of class cls ---- */
+/* ---- lock state machine: one pulse event of class cls ----
+ * Good run and misses count pulses in a row (saturating), updated before the state's
+ * condition is read: first clears both, good counts the run and clears the misses, early
+ * clears the run, missing clears the run and counts the misses. */
 static void lock_update(ctm_model_t *model, uint32_t cls) {
-  uint32_t n_good = model->lock_n;
-  uint32_t m_loss = model->lock_m;
-  uint32_t run_next = saturate_inc(model->good_run, CTM_RUN_MAX);
-  uint32_t miss_next = saturate_inc(model->misses, CTM_RUN_MAX);
+  switch (cls) {
+    case CTM_CLASS_FIRST:
+      model->good_run = 0;
+      model->misses = 0;
+      break;
+    case CTM_CLASS_GOOD:
+      model->good_run = saturate_inc(model->good_run, CTM_RUN_MAX);
+      model->misses = 0;
+      break;
+    case CTM_CLASS_EARLY:
+      model->good_run = 0;
+      break;
+    default:
+      model->good_run = 0;
+      model->misses = saturate_inc(model->misses, CTM_RUN_MAX);
+      break;
+  }
   switch (model->state) {
     case CTM_SEARCH:
-      if (cls == CTM_CLASS_FIRST) {
-        model->state = CTM_TRACK;
-        model->good_run = 0;
-        model->misses = 0;
-      }
+      if (cls == CTM_CLASS_FIRST) model->state = CTM_TRACK;
       break;
     case CTM_TRACK:
-      if (cls == CTM_CLASS_GOOD) {
-        model->state = (run_next == n_good) ? CTM_LOCKED : CTM_TRACK;
-        model->good_run = run_next;
-        model->misses = 0;
-      } else if (cls == CTM_CLASS_EARLY) {
-        model->good_run = 0;
-      } else if (cls == CTM_CLASS_GENERATED) {
-        model->state = (miss_next == m_loss) ? CTM_SEARCH : CTM_TRACK;
-        model->good_run = 0;
-        model->misses = miss_next;
+      if (cls == CTM_CLASS_GOOD && model->good_run >= model->lock_n) {
+        model->state = CTM_LOCKED;
+      } else if (cls == CTM_CLASS_GENERATED && model->misses >= model->lock_m) {
+        model->state = CTM_SEARCH;
       }
       break;
     case CTM_LOCKED:
-      if (cls == CTM_CLASS_GOOD) {
-        model->misses = 0;
-      } else if (cls == CTM_CLASS_GENERATED) {
-        model->state = (m_loss == 1u) ? CTM_SEARCH : CTM_HOLDOVER;
-        model->misses = 1;
+      if (cls == CTM_CLASS_GENERATED) {
+        model->state = (model->misses >= model->lock_m) ? CTM_SEARCH : CTM_HOLDOVER;
       }
       break;
     default: /* HOLDOVER */
       if (cls == CTM_CLASS_GOOD) {
         model->state = CTM_LOCKED;
-        model->misses = 0;
-      } else if (cls == CTM_CLASS_GENERATED) {
-        model->state = (miss_next == m_loss) ? CTM_SEARCH : CTM_HOLDOVER;
-        model->misses = miss_next;
+      } else if (cls == CTM_CLASS_GENERATED && model->misses >= model->lock_m) {
+        model->state = CTM_SEARCH;
       }
       break;
   }

@@ -44,6 +44,9 @@ class tsync_env;
   chandle blocks;
   cedar_rng_pkg::cedar_rng rng;
   int unsigned seed;
+  bit verbose;
+  bit flush_active;  // a flush is in effect at the writer
+  int unsigned flush_blocks_extra;
 
   // ---- time base ----
   bit in_reset;
@@ -61,6 +64,7 @@ class tsync_env;
   bit pin_level[$];
   bit falling_mode;  // the bench's view of CTRL.falling, for the active-level lookup
   bit plan_busy;
+  int unsigned plan_generation;  // a reset discards the plan and ends its driver
 
   // ---- events and checks ----
   tsync_event_t events[$];
@@ -124,6 +128,8 @@ class tsync_env;
     if (model == null) $fatal(1, "tb_tsync: the model refused the configuration");
     blocks = ctm_dpi_blocks(model);
     watchdog_edges = 2_000_000;
+    verbose = $test$plusargs("verbose");
+    flush_blocks_extra = 0;
     edges_total = 0;
     resets_done = 0;
     in_reset = 1'b1;
@@ -132,6 +138,7 @@ class tsync_env;
     t_e0_ps = 0;
     falling_mode = 1'b0;
     plan_busy = 1'b0;
+    plan_generation = 0;
     dropped_events = 0;
     mt_backward_sets = 0;
     mt_checked = 0;
@@ -169,6 +176,7 @@ class tsync_env;
   endfunction
 
   function void clear_run_state();
+    flush_active = 1'b0;
     last_event_cycle = 0;
     last_event_loaded = 1'b0;
     mt_prev_valid = 1'b0;
@@ -187,6 +195,10 @@ class tsync_env;
   // Start, reset
   // ---------------------------------------------------------------------------------------
   task start();
+    // Power-on: the pad reset falls before the first clock edge, so every asynchronous reset
+    // acts on the random initial state at once.
+    vif.rst_n = 1'b1;
+    #0.2;
     vif.rst_n = 1'b0;
     vif.time_pulse = 1'b0;
     vif.sample_strobe <= 1'b0;
@@ -204,6 +216,9 @@ class tsync_env;
   task reset_block(int unsigned cycles);
     #(real'(rand_range(100, 2400)) / 1000.0);
     vif.rst_n = 1'b0;
+    // The memory port falls with the asynchronous reset: the SRAM model must know before the
+    // next edge.
+    sram.set_reset(1'b1);
     repeat (cycles) @(posedge vif.clk_i);
     vif.rst_n <= 1'b1;
     @(posedge vif.clk_i);
@@ -237,8 +252,10 @@ class tsync_env;
       consumer.reset();
       ctm_dpi_reset(model);
       clear_run_state();
+      if (plan_time.size() != 0) plan_generation++;
       plan_time.delete();
       plan_level.delete();
+      vif.time_pulse = 1'b0;
       cycle_signed = -3;
       cycle = 0;
       vif.sample_strobe <= 1'b0;
@@ -332,7 +349,12 @@ class tsync_env;
                cycle, req.wdata, addr, rsp.slverr, expect_err);
       end
       if (expect_err == 0 && addr == int'(REG_CMD) && req.wdata[CMD_FLUSH]) begin
-        void'(ctm_dpi_flush(model));
+        int closed = ctm_dpi_flush(model);
+        if (closed != 0) flush_active = 1'b1;
+        if (verbose) begin
+          $display("tb_tsync: cycle %0d: CMD.flush (model closes %0d block, %0d pending)", cycle,
+                   closed, cbm_dpi_pending(blocks));
+        end
       end
       if (expect_err == 0 && addr == int'(REG_CTRL)) begin
         falling_mode = req.wdata[CTRL_FALLING];
@@ -459,8 +481,12 @@ class tsync_env;
     last_exposed_cycle = cycle;
     ctm_dpi_block_exposed(model);
     if (cbm_dpi_pending(blocks) == 0) begin
-      $fatal(1, "tb_tsync: cycle %0d: block %0d exposed, the model expects none", cycle,
-             blk.block_number);
+      $fatal(
+          1,
+          "tb_tsync: cycle %0d: block %0d exposed (%0d records, flags %0h, first record at local time %0d), the model expects none (%0d records open)",
+          cycle, blk.block_number, blk.words[2], blk.words[3], {
+          blk.words[HEADER_WORDS+2][15:0], blk.words[HEADER_WORDS+1],
+          blk.words[HEADER_WORDS+2][17:16]}, cbm_dpi_open_records(blocks));
     end
     if (cbm_dpi_head_sequence(
             blocks
@@ -480,7 +506,22 @@ class tsync_env;
     end
     cbm_dpi_pop(blocks);
     blocks_checked++;
+    // The writer ends a flush only when it is idle with no word offered (Record path, memory
+    // and blocks: block writer, flush): a record offered while it still writes the flushed
+    // block is taken and closed in a block of its own.
+    if (flush_active && cbm_dpi_pending(blocks) == 0) begin
+      if (cbm_dpi_open_records(blocks) != 0) begin
+        void'(cbm_dpi_close(blocks));
+        flush_blocks_extra++;
+      end else begin
+        flush_active = 1'b0;
+      end
+    end
     count = blk.words[2];
+    if (verbose) begin
+      $display("tb_tsync: cycle %0d: block %0d exposed, %0d records, flags %0h", cycle,
+               blk.block_number, count, blk.words[3]);
+    end
     for (int unsigned record = 0; record < count; record++) begin
       int unsigned base = HEADER_WORDS + 4 * record;
       bit [31:0] word2 = blk.words[base+2];
@@ -515,6 +556,9 @@ class tsync_env;
   // start, so that no change coincides with a rising edge.
   function void plan_change(longint unsigned at_ps, bit level);
     int index = plan_time.size();
+    if (at_ps <= now_ps() || at_ps > now_ps() + 64'd1_000_000_000_000) begin
+      $fatal(1, "tb_tsync: pin change planned at %0d ps, now %0d ps", at_ps, now_ps());
+    end
     while (index > 0 && plan_time[index-1] > at_ps) index--;
     plan_time.insert(index, at_ps);
     plan_level.insert(index, level);
@@ -538,15 +582,17 @@ class tsync_env;
   endfunction
 
   task run_plan();
+    int unsigned generation = plan_generation;
     plan_busy = 1'b1;
-    while (plan_time.size() > 0) begin
+    while (plan_time.size() > 0 && generation == plan_generation) begin
       longint unsigned at_ps = plan_time[0];
       bit level = plan_level[0];
       longint unsigned now = now_ps();
-      if (at_ps < now)
+      if (at_ps < now) begin
         $fatal(1, "tb_tsync: pin change planned in the past (%0d < %0d ps)", at_ps, now);
+      end
       #(real'(at_ps - now) / 1000.0);
-      if (plan_time.size() == 0) break;  // a reset discarded the plan
+      if (generation != plan_generation || plan_time.size() == 0) break;
       void'(plan_time.pop_front());
       void'(plan_level.pop_front());
       vif.time_pulse = level;
@@ -554,6 +600,13 @@ class tsync_env;
       pin_level.push_back(level);
     end
     plan_busy = 1'b0;
+  endtask
+
+  task start_plan();
+    plan_busy = 1'b1;
+    fork
+      run_plan();
+    join_none
   endtask
 
   task wait_cycles(longint unsigned count);
@@ -589,7 +642,9 @@ class tsync_env;
   // ---------------------------------------------------------------------------------------
   task finish(bit need_records = 1'b1);
     longint unsigned deadline;
-    wait_cycles(QUIET_CYCLES);
+    // With a reference, generated pulses go on: flush in the quiet stretch after one.
+    if (ctm_dpi_status(model) & 32'h20) wait_event();
+    else wait_cycles(QUIET_CYCLES);
     write_reg(REG_CMD, 32'h1);
     deadline = cycle + 200_000;
     while (cbm_dpi_pending(
@@ -618,7 +673,7 @@ class tsync_env;
         reg_reads_checked, reg_writes_checked, slverr_checked, mt_checked, mt_backward_sets);
     if (accuracy_checked > 0) begin
       $display(
-          "tb_tsync: local time of %0d real pulses: true edge minus start of the latched cycle %0d .. %0d ps; worst error %0.3f cycles (target below 1)",
+          "tb_tsync: local time of %0d real pulses: true edge minus start of the latched cycle %0d .. %0d ps; worst error %0.4f cycles (target below 1)",
           accuracy_checked, min_err_ps, max_err_ps, real'(worst_err_ps) / real'(CYCLE_PS));
     end
   endtask
@@ -635,9 +690,440 @@ class tsync_env;
     start();
     reset_block(rand_range(2, 6));
     case (name)
-      "regs":  test_regs();
+      "regs": test_regs();
+      "lock": test_lock();
+      "accuracy": test_accuracy();
+      "mix": test_mix(0);
+      "mix_irq": test_mix(1);
+      "seconds": test_seconds();
+      "glitch": test_glitch();
+      "falling": test_falling();
+      "resync": test_resync();
+      "drops": test_drops();
+      "reset_op": test_reset_op();
+      "long": test_long();
       default: $fatal(1, "tb_tsync: unknown test %s", name);
     endcase
+  endtask
+
+  // ---- helpers of the pulse tests ----
+  // Nominal start of slot k: a pulse train from cycle `base`, one slot per PERIOD.
+  function longint unsigned slot_cycle(longint unsigned base, real slot, int jitter);
+    return base + longint'(slot * real'(PERIOD)) + longint'(jitter);
+  endfunction
+
+  function int rand_jitter(int unsigned limit);
+    return int'(rand_range(0, 2 * limit)) - int'(limit);
+  endfunction
+
+  // Waits for `count` model pulse events, reading every register after each (quiet time).
+  task events_and_reads(int unsigned count, bit reads = 1'b1);
+    repeat (count) begin
+      wait_event();
+      if (reads) read_all();
+    end
+  endtask
+
+  // The model's events from index `first` on against a hand-written list of class and state.
+  function void expect_sequence(int unsigned first, int unsigned classes[$], int unsigned states[$],
+                                string what);
+    if (events.size() < first + classes.size()) begin
+      $fatal(1, "tb_tsync: %s: %0d pulse events, expected %0d", what, events.size() - first,
+             classes.size());
+    end
+    foreach (classes[index]) begin
+      tsync_event_t event_info = events[first+index];
+      if (event_info.pulse_class != classes[index] || event_info.state != states[index]) begin
+        $fatal(1, "tb_tsync: %s: event %0d (cycle %0d): class %0d state %0d, specified %0d %0d",
+               what, index, event_info.cycle, event_info.pulse_class, event_info.state,
+               classes[index], states[index]);
+      end
+    end
+  endfunction
+
+  localparam int unsigned C_FIRST = 0, C_GOOD = 1, C_EARLY = 2, C_GEN = 3;
+  localparam int unsigned S_SEARCH = 0, S_TRACK = 1, S_LOCKED = 2, S_HOLDOVER = 3;
+
+  // Lock and holdover with N = M = 3: acquire, lock, holdover through two misses, relock,
+  // loss to SEARCH after three, generated pulses in SEARCH, reacquire, an early pulse and a
+  // miss in TRACK, lock again. Every event's class and state against the specification's
+  // table; STATUS and the rest of the map read after each.
+  task test_lock();
+    real slots[$] = '{0, 1, 2, 3, 4, 7, 8, 13, 13.5, 14, 16, 17, 18};
+    int unsigned classes[$] = '{
+        C_FIRST,
+        C_GOOD,
+        C_GOOD,
+        C_GOOD,
+        C_GOOD,
+        C_GEN,
+        C_GEN,
+        C_GOOD,
+        C_GOOD,
+        C_GEN,
+        C_GEN,
+        C_GEN,
+        C_GEN,
+        C_FIRST,
+        C_EARLY,
+        C_GOOD,
+        C_GEN,
+        C_GOOD,
+        C_GOOD,
+        C_GOOD
+    };
+    int unsigned states[$] = '{
+        S_TRACK,
+        S_TRACK,
+        S_TRACK,
+        S_LOCKED,
+        S_LOCKED,
+        S_HOLDOVER,
+        S_HOLDOVER,
+        S_LOCKED,
+        S_LOCKED,
+        S_HOLDOVER,
+        S_HOLDOVER,
+        S_SEARCH,
+        S_SEARCH,
+        S_TRACK,
+        S_TRACK,
+        S_TRACK,
+        S_TRACK,
+        S_TRACK,
+        S_TRACK,
+        S_LOCKED
+    };
+    longint unsigned base = cycle + 500;
+    watchdog_edges = 20 * PERIOD + 200_000;
+    foreach (slots[index]) begin
+      plan_pulse(slot_cycle(base, slots[index], rand_jitter(140)), random_offset(), rand_range(
+                 CFG.filter_width + 2, 400));
+    end
+    start_plan();
+    events_and_reads(classes.size());
+    expect_sequence(0, classes, states, "lock");
+    finish();
+  endtask
+
+  // Local time at random offsets: 60 pulses, every edge at a random point of its cycle, the
+  // period drifting from 9,700 to 10,300 cycles and back with jitter of +-60 cycles.
+  task test_accuracy();
+    longint unsigned at_cycle = cycle + 300;
+    watchdog_edges = 62 * (PERIOD + 400) + 200_000;
+    for (int index = 0; index < 60; index++) begin
+      real drift = 300.0 * $cos(real'(index) * 3.14159 / 15.0);
+      if (index > 0) at_cycle += PERIOD + longint'(drift) + longint'(rand_jitter(60));
+      plan_pulse(at_cycle, random_offset(), rand_range(CFG.filter_width + 1, 2000));
+    end
+    start_plan();
+    events_and_reads(60);
+    if (class_count[C_GOOD] < 55)
+      $fatal(1, "tb_tsync: accuracy: only %0d good pulses", class_count[C_GOOD]);
+    finish();
+    if (accuracy_checked < 60)
+      $fatal(1, "tb_tsync: accuracy: %0d pulses measured", accuracy_checked);
+  endtask
+
+  // Random mix: good, early, late inside and beyond the window, missing, double pulses and
+  // glitches (between pulses and at the deadline), random settings written at any time
+  // (EXPECTED, TOLERANCE, LOCK, FILTER_WIDTH, SECONDS_NEXT), optionally the pulse interrupt.
+  task test_mix(bit pulse_irq);
+    longint unsigned at_cycle = cycle + 300;
+    longint unsigned last_real = at_cycle;
+    int unsigned slots = 80;
+    watchdog_edges = (slots + 4) * (PERIOD + 1000) + 200_000;
+    if (pulse_irq) write_reg(REG_CTRL, 32'h2);
+    for (int unsigned index = 0; index < slots; index++) begin
+      int unsigned kind = (index == 0) ? 0 : rand32() % 100;
+      longint unsigned next = at_cycle + PERIOD + longint'(rand_jitter(150));
+      if (kind < 55) begin
+        plan_pulse(at_cycle, random_offset(), rand_range(CFG.filter_width + 1, 3000));
+      end else if (kind < 65) begin
+        // early: a pulse well inside the period, then the regular one
+        plan_pulse(at_cycle, random_offset(), rand_range(CFG.filter_width + 1, 500));
+        plan_pulse(at_cycle + PERIOD / 5 + rand_range(0, PERIOD / 2), random_offset(), rand_range(
+                   CFG.filter_width + 1, 500));
+      end else if (kind < 72) begin
+        // late inside the window: just before hi
+        plan_pulse(at_cycle + TOL - rand_range(0, 60), random_offset(), rand_range(
+                   CFG.filter_width + 1, 500));
+      end else if (kind < 80) begin
+        // late beyond the window: a generated pulse first, then this one is early
+        plan_pulse(at_cycle + TOL + rand_range(5, 2000), random_offset(), rand_range(
+                   CFG.filter_width + 1, 500));
+      end else if (kind < 90) begin
+        // missing
+      end else begin
+        // a glitch shorter than W, then the pulse
+        plan_pulse(at_cycle - rand_range(200, 2000), random_offset(), rand_range(
+                   0, CFG.filter_width - 2));
+        plan_pulse(at_cycle, random_offset(), rand_range(CFG.filter_width + 1, 500));
+      end
+      at_cycle = next;
+    end
+    start_plan();
+    fork
+      begin
+        // settings at random times (the model takes each at its access cycle)
+        repeat (slots / 4) begin
+          wait_cycles(rand_range(PERIOD / 2, 2 * PERIOD));
+          case (rand32() % 5)
+            0: write_reg(REG_SECONDS_NEXT, rand32() % 4 == 0 ? 32'd0 : rand32() % 100000);
+            1: write_reg(REG_EXPECTED, PERIOD - 200 + rand_range(0, 400));
+            2: write_reg(REG_TOLERANCE, rand_range(150, 600));
+            3: write_reg(REG_LOCK, {16'h0, 8'(rand_range(1, 4)), 8'(rand_range(1, 4))});
+            default: write_reg(REG_FILTER_WIDTH, rand_range(2, 20));
+          endcase
+        end
+      end
+    join_none
+    while (plan_busy || cycle < at_cycle) wait_cycles(100);
+    wait_cycles(2 * PERIOD);
+    if (class_count[C_GOOD] == 0 || class_count[C_EARLY] == 0 || class_count[C_GEN] == 0) begin
+      $fatal(1, "tb_tsync: mix: a class never seen (good %0d early %0d generated %0d)",
+             class_count[C_GOOD], class_count[C_EARLY], class_count[C_GEN]);
+    end
+    if (pulse_irq && irq_pulse_seen == 0) $fatal(1, "tb_tsync: mix: no pulse interrupt seen");
+    finish();
+  endtask
+
+  // Seconds: loaded well before a pulse, loaded between the pin edge and the pulse event
+  // (write cycles swept from 6 before to 3 after the event), never loaded (increments), a
+  // value below the running seconds (a time set backwards, the one allowed decrease).
+  task test_seconds();
+    longint unsigned at_cycle = cycle + 300;
+    longint unsigned event_at;
+    int unsigned value = 1000;
+    watchdog_edges = 30 * (PERIOD + 200) + 200_000;
+    write_reg(REG_FILTER_WIDTH, 16);
+    for (int index = 0; index < 24; index++) begin
+      plan_pulse(at_cycle + longint'(index) * PERIOD + longint'(rand_jitter(50)), random_offset(),
+                 rand_range(20, 200));
+    end
+    start_plan();
+    for (int index = 0; index < 24; index++) begin
+      longint unsigned edge_cycle = pin_edge_cycle(index);
+      event_at = edge_cycle + 16 + 4;
+      case (index % 4)
+        0: begin
+          write_reg(REG_SECONDS_NEXT, value);
+          value += 7;
+        end
+        1: ;  // not loaded: increments
+        2: begin
+          // late: the access cycle near the pulse event
+          wait_until_cycle(event_at - 8 + index / 4);
+          write_reg(REG_SECONDS_NEXT, value);
+          value += 3;
+        end
+        default: begin
+          if (index == 19) write_reg(REG_SECONDS_NEXT, 5);  // backwards
+        end
+      endcase
+      wait_event();
+      read_all();
+    end
+    if (mt_backward_sets == 0) $fatal(1, "tb_tsync: seconds: the time set backwards was not seen");
+    finish();
+  endtask
+
+  // Cycle of the pin's index-th active edge in the plan or already driven.
+  function longint unsigned pin_edge_cycle(int index);
+    int seen = 0;
+    bit active = !falling_mode;
+    foreach (pin_time[position]) begin
+      if (pin_level[position] == active) begin
+        if (seen == index) return (pin_time[position] - t_e0_ps) / CYCLE_PS - 2;
+        seen++;
+      end
+    end
+    foreach (plan_time[position]) begin
+      if (plan_level[position] == active) begin
+        if (seen == index) return (plan_time[position] - t_e0_ps) / CYCLE_PS - 2;
+        seen++;
+      end
+    end
+    $fatal(1, "tb_tsync: no planned edge %0d", index);
+    return 0;
+  endfunction
+
+  // Glitch filter: runs of 1 .. W-1 cycles of either level (spikes, and dips inside a
+  // pulse), pulses of about W cycles, a glitch straddling the deadline of a missing pulse,
+  // FILTER_WIDTH changed between pulses.
+  task test_glitch();
+    longint unsigned at_cycle = cycle + 300;
+    int unsigned width = 12;
+    watchdog_edges = 40 * (PERIOD + 600) + 200_000;
+    write_reg(REG_FILTER_WIDTH, width);
+    for (int index = 0; index < 30; index++) begin
+      longint unsigned pulse_at = at_cycle + longint'(index) * PERIOD + longint'(rand_jitter(40));
+      case (index % 6)
+        0, 1: plan_pulse(pulse_at, random_offset(), 300);
+        2: begin
+          // spikes before the pulse, then a pulse with dips shorter than W inside it
+          for (int spike = 0; spike < 5; spike++) begin
+            plan_pulse(pulse_at - 3000 + spike * 200, random_offset(), rand_range(0, width - 2));
+          end
+          plan_pulse(pulse_at, random_offset(), 100);
+          plan_pulse(pulse_at + 102, random_offset(), 100);
+        end
+        3: plan_pulse(pulse_at, random_offset(), width - 1 + rand_range(0, 2));
+        4: begin
+          // missing, with a glitch starting in the last cycles of the window
+          plan_pulse(pulse_at + TOL - rand_range(0, width), random_offset(), rand_range(0, width - 2
+                     ));
+        end
+        default: plan_pulse(pulse_at, random_offset(), 50);
+      endcase
+    end
+    start_plan();
+    for (int index = 0; index < 29; index++) begin
+      wait_until_cycle(at_cycle + longint'(index) * PERIOD + PERIOD / 2);
+      if (index % 5 == 4) begin
+        width = rand_range(4, 24);
+        write_reg(REG_FILTER_WIDTH, width);
+      end
+      read_all();
+    end
+    wait_cycles(2 * PERIOD);
+    if (events.size() < 20) $fatal(1, "tb_tsync: glitch: %0d events", events.size());
+    finish();
+  endtask
+
+  // Falling active edge: CTRL.falling set with the pin low (the change restarts the filter,
+  // no edge), the pin raised, low-going pulses; then back to rising edges.
+  task test_falling();
+    longint unsigned at_cycle;
+    watchdog_edges = 30 * (PERIOD + 600) + 200_000;
+    write_reg(REG_CTRL, 32'h1);
+    wait_cycles(50);
+    plan_change(cycle_start_ps(cycle + 20) + random_offset(), 1'b1);
+    at_cycle = cycle + 400;
+    for (int index = 0; index < 10; index++) begin
+      plan_pulse(at_cycle + longint'(index) * PERIOD + longint'(rand_jitter(80)), random_offset(),
+                 rand_range(20, 500));
+    end
+    start_plan();
+    events_and_reads(10);
+    while (plan_busy) wait_cycles(10);
+    wait_cycles(1000);
+    write_reg(REG_CTRL, 32'h0);  // pin high: the restart takes the high level, no edge
+    wait_cycles(100);
+    plan_change(cycle_start_ps(cycle + 20) + random_offset(), 1'b0);
+    at_cycle = cycle + 3000;
+    for (int index = 0; index < 6; index++) begin
+      plan_pulse(at_cycle + longint'(index) * PERIOD + longint'(rand_jitter(80)), random_offset(),
+                 rand_range(20, 500));
+    end
+    start_plan();
+    events_and_reads(6);
+    if (events.size() < 16) $fatal(1, "tb_tsync: falling: %0d events", events.size());
+    finish();
+  endtask
+
+  // CMD.resync in every state, with its access cycle swept around pulse events.
+  task test_resync();
+    longint unsigned at_cycle = cycle + 300;
+    watchdog_edges = 40 * (PERIOD + 300) + 200_000;
+    write_reg(REG_FILTER_WIDTH, 10);
+    for (int index = 0; index < 36; index++) begin
+      if (index % 9 == 5 || index % 9 == 6) continue;  // two missing pulses: holdover
+      plan_pulse(at_cycle + longint'(index) * PERIOD + longint'(rand_jitter(60)), random_offset(),
+                 rand_range(20, 300));
+    end
+    start_plan();
+    for (int index = 0; index < 36; index++) begin
+      longint unsigned event_at = at_cycle + longint'(index) * PERIOD + 10 + 4;
+      if (index % 3 == 2) begin
+        wait_until_cycle(event_at - 6 + (index / 3) % 8);
+        write_reg(REG_CMD, 32'h2);
+      end
+      wait_event();
+      read_all();
+    end
+    finish();
+  endtask
+
+  // Records dropped: blocks closed by CMD.flush until the ring is full and the consumer
+  // holds it; the next record stays offered, later pulses are dropped (counted); after the
+  // release the next record carries the drop count and the gap flag.
+  task test_drops();
+    longint unsigned at_cycle = cycle + 300;
+    watchdog_edges = 20 * PERIOD + 400_000;
+    consumer.hold  = 1'b1;
+    for (int index = 0; index < 14; index++) begin
+      plan_pulse(at_cycle + longint'(index) * PERIOD + longint'(rand_jitter(60)), random_offset(),
+                 rand_range(20, 300));
+    end
+    start_plan();
+    for (int index = 0; index < 14; index++) begin
+      wait_event(200);
+      if (index < int'(CFG.ring_blocks)) write_reg(REG_CMD, 32'h1);
+      if (index == 10) begin
+        consumer.hold = 1'b0;
+      end
+      read_all();
+    end
+    if (dropped_events == 0) $fatal(1, "tb_tsync: drops: no record dropped");
+    finish();
+  endtask
+
+  // Reset in operation: asserted at random points (inside the filter's run, while blocks are
+  // written under random grant), then the block runs again from cycle 0.
+  task test_reset_op();
+    watchdog_edges = 40 * (PERIOD + 300) + 400_000;
+    for (int round = 0; round < 3; round++) begin
+      longint unsigned at_cycle = cycle + 300;
+      for (int index = 0; index < 8; index++) begin
+        plan_pulse(at_cycle + longint'(index) * PERIOD + longint'(rand_jitter(60)), random_offset(),
+                   rand_range(20, 300));
+      end
+      start_plan();
+      wait_until_cycle(at_cycle + 5 * PERIOD + rand_range(0, PERIOD));
+      if (round < 2) begin
+        write_reg(REG_CMD, 32'h1);
+        wait_cycles(rand_range(0, 1200));
+        reset_block(rand_range(2, 20));
+        wait_cycles(20);
+      end
+    end
+    wait_cycles(3 * PERIOD);
+    if (resets_done < 2) $fatal(1, "tb_tsync: reset_op: %0d resets in operation", resets_done);
+    finish();
+  endtask
+
+  // Long run: 600 pulses with drift, jitter, an occasional missing or early pulse, random
+  // grant; blocks full (254 records) and closed by flush; the ring wraps.
+  task test_long();
+    longint unsigned at_cycle = cycle + 300;
+    watchdog_edges = 610 * (PERIOD + 400) + 400_000;
+    sram.set_grant(75, 8);
+    write_reg(REG_LOCK, 32'h0000_0804);
+    for (int index = 0; index < 600; index++) begin
+      int unsigned kind = rand32() % 100;
+      real drift = 250.0 * $sin(real'(index) * 3.14159 / 90.0);
+      if (kind < 3) begin
+        // missing
+      end else if (kind < 6) begin
+        plan_pulse(at_cycle + PERIOD / 3, random_offset(), 100);
+        plan_pulse(at_cycle, random_offset(), 100);
+      end else begin
+        plan_pulse(at_cycle, random_offset(), rand_range(20, 4000));
+      end
+      at_cycle += PERIOD + longint'(drift / 20.0) + longint'(rand_jitter(40));
+    end
+    start_plan();
+    fork
+      repeat (6) begin
+        wait_cycles(rand_range(40 * PERIOD, 120 * PERIOD));
+        write_reg(REG_CMD, 32'h1);
+      end
+    join_none
+    while (plan_busy) wait_cycles(1000);
+    wait_cycles(2 * PERIOD);
+    if (blocks_checked < 4) $fatal(1, "tb_tsync: long: %0d blocks", blocks_checked);
+    finish();
   endtask
 
   // Register map: reset values, legal and refused writes at the range limits, read-only and

@@ -724,6 +724,8 @@ int ctm_selftest(int verbose) {
   ST_EQ("pulse 3 seconds", event.words[0], 501);
   ST_EQ("pulse 3 state", (event.words[2] >> 20) & 3u, CTM_LOCKED);
   ST_EQ("pulse 3 flags", event.words[2] >> 24, CTM_FLAG_GOOD | CTM_FLAG_LOCKED);
+  ctm_reg_read(model, CTM_REG_STATUS, &rdata);
+  ST_EQ("good run 2 after pulse 3", (rdata >> 16) & 0xFFu, 2);
 
   /* Early pulse at 25,000 (period 4,850 < 9,900): flagged, seconds unchanged (501), reference
    * unchanged, state LOCKED. */
@@ -733,6 +735,8 @@ int ctm_selftest(int verbose) {
   ST_EQ("early seconds", event.words[0], 501);
   ST_EQ("early period", event.words[3], 25002 - 20150);
   ST_EQ("early flags", event.words[2] >> 24, CTM_FLAG_EARLY | CTM_FLAG_LOCKED);
+  ctm_reg_read(model, CTM_REG_STATUS, &rdata);
+  ST_EQ("early clears the good run", (rdata >> 16) & 0xFFu, 0);
 
   /* A glitch of two cycles (< W): counted, no event. */
   events = st_pulse(model, 26000, 2, 26100, &event, &event_cycle);
@@ -760,6 +764,8 @@ int ctm_selftest(int verbose) {
     ST_EQ("generated flags", event.words[2] >> 24,
           CTM_FLAG_GENERATED | CTM_FLAG_LOCKED | CTM_FLAG_HOLDOVER);
     ST_EQ("generated state", (event.words[2] >> 20) & 3u, CTM_HOLDOVER);
+    ctm_reg_read(model, CTM_REG_STATUS, &rdata);
+    ST_EQ("misses 1 after the first miss", rdata >> 24, 1);
     ST_EQ("accumulator carried", model->accum, accum_before + 1759570518ull - (1ull << 44));
     ST_EQ("fraction held at one before the carry", accum_before >= (1ull << 44), 1);
   }

@@ -925,6 +925,19 @@ class tsync_env;
       read_all();
     end
     if (mt_backward_sets == 0) $fatal(1, "tb_tsync: seconds: the time set backwards was not seen");
+    begin
+      int unsigned loaded = 0;
+      int unsigned counted = 0;
+      foreach (events[index]) begin
+        if (events[index].words[2][24+4]) loaded++;
+        else counted++;
+      end
+      if (loaded < 8 || counted < 8) begin
+        $fatal(1, "tb_tsync: seconds: %0d loaded, %0d counted on", loaded, counted);
+      end
+      $display("tb_tsync: seconds: %0d pulses took a loaded value, %0d counted on", loaded,
+               counted);
+    end
     finish();
   endtask
 
@@ -987,7 +1000,14 @@ class tsync_env;
       read_all();
     end
     wait_cycles(2 * PERIOD);
-    if (events.size() < 20) $fatal(1, "tb_tsync: glitch: %0d events", events.size());
+    begin
+      int unsigned glitches;
+      void'(ctm_dpi_reg_read(model, REG_CNT_GLITCH, glitches));
+      if (events.size() < 20 || glitches < 20) begin
+        $fatal(1, "tb_tsync: glitch: %0d events, %0d glitches", events.size(), glitches);
+      end
+      $display("tb_tsync: glitch: %0d glitches counted", glitches);
+    end
     finish();
   endtask
 

@@ -22,6 +22,7 @@ thesis, Universidad Autónoma de Madrid, 2013), cited below as *the reference th
    companions
    wave
    verification
+   tsync
 
 Conventions
 -----------

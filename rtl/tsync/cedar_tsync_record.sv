@@ -99,7 +99,9 @@ module cedar_tsync_record (
     flags[FLAG_LOADED]    = !early && loaded_i;
     flags[FLAG_LOCKED]    = (event_q.state == LOCK_LOCKED) || (event_q.state == LOCK_HOLDOVER);
     flags[FLAG_HOLDOVER]  = event_q.holdover;
-    flags[FLAG_GAP]       = (drops_q != '0) && buf_free;
+    // Records dropped since the last offered one, whether this record is offered or dropped
+    // itself: the last-pulse registers show every record (time-correlation record).
+    flags[FLAG_GAP]       = (drops_q != '0);
   end
 
   always_comb begin

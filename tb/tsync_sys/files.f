@@ -5,6 +5,8 @@
 +incdir+tb/tsync
 +incdir+tb/tsync_sys
 tb/common/cedar_rng_pkg.sv
+tb/common/cedar_reg_if.sv
+tb/common/cedar_reg_pkg.sv
 tb/common/cedar_mem_if.sv
 tb/common/cedar_spi_if.sv
 tb/common/cedar_tb_pkg.sv

@@ -15,6 +15,21 @@ module tb_tsync_sys;
   cedar_spi_if spi (.clk_i(clk));
   tsync_if tif (.clk_i(clk));
   cedar_mem_if tmem (.clk_i(clk));
+  // The test sends no register-access command: cedar_daq's register master sees a port that
+  // never answers, and the top-level environment's register-file slave models sit on idle
+  // ports of their own.
+  localparam int unsigned REG_BLOCKS = 3;
+  cedar_reg_if daq_regs[REG_BLOCKS] (.clk_i(clk));
+  cedar_pkg::reg_req_t daq_reg_req;
+  cedar_pkg::reg_rsp_t daq_reg_rsp;
+  assign daq_reg_rsp = '0;
+  for (genvar block = 0; block < REG_BLOCKS; block++) begin : gen_idle_regs
+    assign daq_regs[block].sel = 1'b0;
+    assign daq_regs[block].enable = 1'b0;
+    assign daq_regs[block].write = 1'b0;
+    assign daq_regs[block].addr = '0;
+    assign daq_regs[block].wdata = '0;
+  end
 
   cedar_daq #(
       .CFG(CFG)
@@ -37,7 +52,15 @@ module tb_tsync_sys;
       .spi_cs_no      (spi.cs_n),
       .spi_sdio_o     (spi.sdio_m),
       .spi_sdio_oe_o  (spi.sdio_oe),
-      .spi_sdio_i     (spi.sdio_s)
+      .spi_sdio_i     (spi.sdio_s),
+      .reg_sel_o      (daq_reg_req.sel),
+      .reg_enable_o   (daq_reg_req.enable),
+      .reg_write_o    (daq_reg_req.write),
+      .reg_addr_o     (daq_reg_req.addr),
+      .reg_wdata_o    (daq_reg_req.wdata),
+      .reg_ready_i    (daq_reg_rsp.ready),
+      .reg_rdata_i    (daq_reg_rsp.rdata),
+      .reg_slverr_i   (daq_reg_rsp.slverr)
   );
 
   cedar_pkg::mem_req_t tsync_req;
@@ -82,7 +105,7 @@ module tb_tsync_sys;
 
   initial begin
     tsync_sys_pkg::tsync_sys_test test;
-    test = new(CFG, pins, mem, spi, tif, tmem);
+    test = new(CFG, pins, mem, spi, daq_regs[0], daq_regs[1], daq_regs[2], tif, tmem);
     fork
       forever begin
         @(posedge clk);

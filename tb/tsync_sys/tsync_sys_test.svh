@@ -63,12 +63,13 @@ class tsync_sys_test;
   longint unsigned strobes_checked;
 
   function new(cedar_pkg::cfg_t cfg, virtual top_pins_if pins, virtual cedar_mem_if mem,
-               virtual cedar_spi_if spi, virtual tsync_if tsync_vif, virtual cedar_mem_if tmem);
+               virtual cedar_spi_if spi, virtual cedar_reg_if reg_0, virtual cedar_reg_if reg_1,
+               virtual cedar_reg_if reg_2, virtual tsync_if tsync_vif, virtual cedar_mem_if tmem);
     cedar_addr_t ctrl_base = TB_CFG.ctrl_base;
     cedar_addr_t ring_base = TB_CFG.ring_base;
     int unsigned ring_blocks = TB_CFG.ring_blocks;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    daq = new(cfg, pins, mem, spi, seed);
+    daq = new(cfg, pins, mem, spi, reg_0, reg_1, reg_2, seed);
     daq_records = new(daq.sb, daq.sram);
     daq.block_check = daq_records;
     daq.watchdog_limit = 2_000_000;

@@ -1,0 +1,2 @@
+-f rtl/coinc/synth.f
+rtl/sim/fakeregfile_128x64.sv

@@ -134,21 +134,32 @@ module cedar_coinc_rate #(
   // ---------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------
-  // The latched set changes only in one cycle, and always together with the sequence number.
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !latch |=> $stable(periods_lat_q))
-  else $error("cedar_coinc_rate: latched gate length changed outside a gate end");
-  for (genvar channel = 0; channel < CHANNELS; channel++) begin : gen_hit_latch_checks
-    logic [COUNT_W-1:0] chk_value;
-    assign chk_value = hits_lat_q[channel];
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !latch |=> $stable(chk_value))
-    else $error("cedar_coinc_rate: latched hit count changed outside a gate end");
+  // The latched set changes only in one cycle, and always together with the sequence number
+  // (a copy of the set and of the latch, kept only for this check).
+  localparam int unsigned SET_W = (CHANNELS + TERMS + 1) * COUNT_W;
+  logic [SET_W-1:0] chk_set;
+  logic [SET_W-1:0] chk_set_q;
+  logic             chk_latch_q;
+  always_comb begin
+    chk_set = SET_W'(periods_lat_q);
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      chk_set[(channel+1)*COUNT_W+:COUNT_W] = hits_lat_q[channel];
+    end
+    for (int term = 0; term < TERMS; term++) begin
+      chk_set[(CHANNELS+term+1)*COUNT_W+:COUNT_W] = terms_lat_q[term];
+    end
   end
-  for (genvar term = 0; term < TERMS; term++) begin : gen_term_latch_checks
-    logic [COUNT_W-1:0] chk_value;
-    assign chk_value = terms_lat_q[term];
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !latch |=> $stable(chk_value))
-    else $error("cedar_coinc_rate: latched trigger count changed outside a gate end");
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_set_q   <= '0;
+      chk_latch_q <= 1'b0;
+    end else begin
+      chk_set_q   <= chk_set;
+      chk_latch_q <= latch;
+    end
   end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_latch_q || chk_set == chk_set_q)
+  else $error("cedar_coinc_rate: latched counters changed outside a gate end");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    latch && gate_seq_q != '1 |=> gate_seq_o == $past(
       gate_seq_o

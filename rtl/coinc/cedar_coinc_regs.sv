@@ -369,19 +369,33 @@ module cedar_coinc_regs #(
       {reg_req_i.sel, reg_req_i.enable}
   ))
   else $error("cedar_coinc_regs: unknown select or enable");
-  // The active set changes only at the capture edge of a gate's first period.
-  for (genvar channel = 0; channel < CHANNELS; channel++) begin : gen_channel_checks
-    logic [$bits(disc_set_t)+GATE_CNT_W-1:0] chk_value;
-    assign chk_value = {disc_q[channel], gate_left_set_q[channel]};
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !load |=> $stable(chk_value))
-    else $error("cedar_coinc_regs: channel settings changed inside a rate gate");
+  // The active set changes only at the capture edge of a gate's first period (a copy of the
+  // active set and of the load, kept only for this check; reset counts as a load).
+  logic [CHANNELS*($bits(disc_set_t)+GATE_CNT_W)+TERMS*$bits(term_set_t)-1:0] chk_active;
+  logic [CHANNELS*($bits(disc_set_t)+GATE_CNT_W)+TERMS*$bits(term_set_t)-1:0] chk_active_q;
+  logic chk_load_q;
+  always_comb begin
+    chk_active = '0;
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      chk_active[channel*($bits(disc_set_t)+GATE_CNT_W)+:$bits(disc_set_t)+GATE_CNT_W] = {
+          disc_q[channel], gate_left_set_q[channel]};
+    end
+    for (int term = 0; term < TERMS; term++) begin
+      chk_active[CHANNELS*($bits(disc_set_t)+GATE_CNT_W)+
+                 term*$bits(term_set_t)+:$bits(term_set_t)] = term_act_q[term];
+    end
   end
-  for (genvar term = 0; term < TERMS; term++) begin : gen_term_stable_checks
-    term_set_t chk_value;
-    assign chk_value = term_act_q[term];
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !load |=> $stable(chk_value))
-    else $error("cedar_coinc_regs: term settings changed inside a rate gate");
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_active_q <= '0;
+      chk_load_q   <= 1'b1;
+    end else begin
+      chk_active_q <= chk_active;
+      chk_load_q   <= load;
+    end
   end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_load_q || chk_active == chk_active_q)
+  else $error("cedar_coinc_regs: active settings changed inside a rate gate");
   // Every setting in range.
   for (genvar term = 0; term < TERMS; term++) begin : gen_term_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni)

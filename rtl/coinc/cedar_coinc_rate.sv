@@ -13,7 +13,9 @@ module cedar_coinc_rate #(
     // verilator lint_off UNUSEDSIGNAL  // the counters need no timestamp
     input  cedar_coinc_pkg::period_t                  period_i,
     // verilator lint_on UNUSEDSIGNAL
+    // verilator lint_off UNUSEDSIGNAL  // bits of absent channels are always zero
     input  cedar_coinc_pkg::chan_mask_t               hits_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  cedar_coinc_pkg::term_mask_t               triggered_i,
     input  logic                                      drop_i,
     input  logic                                      block_i,

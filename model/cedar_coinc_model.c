@@ -51,7 +51,7 @@ static void items_push(ccm_model_t *model, ccm_item_t *item) {
     model->items_head = item;
   }
   model->items_tail = item;
-  model->items_count++;
+  if (!item->is_flush) model->items_count++;
 }
 
 static ccm_item_t *items_pop(ccm_model_t *model) {
@@ -59,7 +59,7 @@ static ccm_item_t *items_pop(ccm_model_t *model) {
   if (item == 0) return 0;
   model->items_head = item->next;
   if (model->items_head == 0) model->items_tail = 0;
-  model->items_count--;
+  if (!item->is_flush) model->items_count--;
   return item;
 }
 

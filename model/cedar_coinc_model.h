@@ -129,7 +129,7 @@ typedef struct {
   /* expected records and flushes, and the packer */
   ccm_item_t *items_head;
   ccm_item_t *items_tail;
-  uint32_t items_count;
+  uint32_t items_count; /* records among the items */
   uint64_t records_expected;
   uint64_t records_dropped; /* found missing from blocks (skipped) */
   uint64_t flushes;
@@ -176,6 +176,7 @@ void ccm_flush(ccm_model_t *model);
 void ccm_check_word(ccm_model_t *model, uint32_t index, uint32_t word);
 int ccm_check_block(ccm_model_t *model, uint32_t sequence, uint32_t address, int drops_allowed);
 const char *ccm_message(const ccm_model_t *model);
+/* Expected records not yet found in a block (flush markers not counted). */
 uint32_t ccm_items_left(const ccm_model_t *model);
 uint64_t ccm_records_dropped(const ccm_model_t *model);
 uint64_t ccm_records_expected(const ccm_model_t *model);

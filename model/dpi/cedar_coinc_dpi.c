@@ -20,7 +20,7 @@
  *   int  ccm_dpi_check_block(chandle m, int unsigned sequence, int unsigned address,
  *                            int drops_allowed)       0 or -1 (ccm_dpi_message tells why)
  *   string ccm_dpi_message(chandle m)
- *   int unsigned ccm_dpi_items_left(chandle m)        records and flushes not yet in a block
+ *   int unsigned ccm_dpi_items_left(chandle m)        expected records not yet in a block
  *   longint unsigned ccm_dpi_records_expected(chandle m), ccm_dpi_records_dropped(chandle m)
  *   int unsigned ccm_dpi_drop_remaining(chandle m)   queued records counted as dropped
  *   int  ccm_dpi_selftest(int verbose)

@@ -59,7 +59,10 @@ int ccm_selftest(int verbose) {
   expect(ccm_reg_write(model, CCM_REG_ID, 0) == CCM_REG_SLVERR, "write to ID: slverr");
   expect(ccm_reg_write(model, CCM_REG_GATE_SEQ, 0) == CCM_REG_SLVERR, "write to GATE_SEQ: slverr");
   expect(ccm_reg_write(model, 0x09, 0) == CCM_REG_SLVERR, "write to 0x09: slverr");
-  expect(ccm_reg_read(model, 0x30, &(uint32_t){0}) == CCM_REG_SLVERR, "read of 0x30: slverr");
+  {
+    uint32_t data = 0;
+    expect(ccm_reg_read(model, 0x30, &data) == CCM_REG_SLVERR, "read of 0x30: slverr");
+  }
   expect(ccm_reg_write(model, CCM_REG_RATE_GATE, 0) == CCM_REG_SLVERR, "RATE_GATE 0: slverr");
   expect(ccm_reg_write(model, CCM_REG_CH_GATE, 65) == CCM_REG_SLVERR, "CH_GATE 65: slverr");
   expect(ccm_reg_write(model, CCM_REG_CH_GATE, 0) == CCM_REG_SLVERR, "CH_GATE 0: slverr");

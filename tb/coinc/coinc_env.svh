@@ -80,6 +80,7 @@ class coinc_env;
   int unsigned reg_slverrs;
   int unsigned resets;
   int unsigned gate_starts;
+  longint unsigned last_gate_start;  // capture edge of the latest gate's first period
   int unsigned consistent_sets;  // latched sets read with equal GATE_SEQ before and after
   longint unsigned periods;
 
@@ -259,7 +260,10 @@ class coinc_env;
     triggered = result & 32'hF;
     periods++;
     hits_seen += $countones(ccm_dpi_last_hits(model));
-    if (result[12]) gate_starts++;
+    if (result[12]) begin
+      gate_starts++;
+      last_gate_start = cycle;
+    end
     for (int t = 0; t < 4; t++) begin
       if (result[4+t]) term_fired[t]++;
       if (result[t]) term_triggers[t]++;
@@ -425,6 +429,12 @@ class coinc_env;
   task wait_periods(int unsigned count);
     longint unsigned target = ts_next + count;
     while (ts_next < target) @(posedge pins.clk);
+  endtask
+
+  // Called just after a rising edge: returns just after rising edge `target`.
+  task at_edge(longint unsigned target);
+    if (bench_cycle() > target) fail($sformatf("bench: edge %0d already passed", target));
+    while (bench_cycle() < target) @(posedge pins.clk);
   endtask
 
   task wait_cycles(int unsigned count);

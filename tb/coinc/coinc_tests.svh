@@ -65,6 +65,7 @@ class coinc_tests;
       "reset_op": test_reset_op();
       "random_init": test_random_init();
       "overload": test_overload();
+      "boundary": test_boundary();
       default: fail($sformatf("unknown test '%s'", name));
     endcase
     $display("TEST PASSED");
@@ -496,6 +497,61 @@ class coinc_tests;
     apply_settings();
     env.wait_periods(2000);
     if (env.triggers_expected < 50) fail($sformatf("only %0d triggers", env.triggers_expected));
+    env.finish();
+  endtask
+
+  // Writes and reads timed to the cycle around the edges where settings load and the latched
+  // set changes: a CH_LEVEL write ending 5 cycles before to 5 after a gate's first capture
+  // edge (one ending at that edge waits for the next gate), a CMD restart ending around a
+  // capture edge, and GATE_SEQ reads whose setup cycle ends 2 before to 2 after the stage 5
+  // edge of a gate's first period. Channel 0 alternates across level 8000 at every set, so
+  // whether it hits shows which level a period used.
+  task test_boundary();
+    localparam int unsigned RATE = 6;
+    coinc_reg_result_t result;
+    int unsigned at_start = 0;
+    bit [31:0] level_hit = {18'h64, 14'd8000};
+    bit [31:0] level_miss = {18'h64, 14'd9500};
+    bit toggle = 1'b0;
+    env.master.idle_max = 0;
+    directed_setup(1);
+    source.mode[0] = coinc_source::MODE_ALTERNATE;
+    source.idle_code[0] = LOW;
+    source.high_code[0] = HIGH;
+    env.set_term(0, 16'h1, 16'h0, 1, 1'b1, 1);
+    env.write(cedar_coinc_pkg::REG_RATE_GATE, RATE);
+    apply_settings();
+    for (int round = 0; round < 3; round++) begin
+      for (longint offset = -5; offset <= 5; offset++) begin
+        longint unsigned next = env.last_gate_start + 4 * RATE;
+        while (next + offset < bench_cycle() + 8) next += 4 * RATE;
+        env.at_edge(next + offset - 3);
+        toggle = !toggle;
+        env.master.transfer(1'b1, cedar_coinc_pkg::REG_CH_LEVEL_BASE,
+                            toggle ? level_miss : level_hit, result);
+        if (result.done_cycle != next + offset)
+          fail($sformatf("bench: write ended at %0d, aimed at %0d", result.done_cycle, next + offset
+               ));
+        if (offset == 0) at_start++;
+        env.wait_periods(range(1, 2 * RATE));
+      end
+      for (longint offset = -4; offset <= 4; offset++) begin
+        longint unsigned next = env.last_gate_start + 4 * RATE;
+        while (next + offset < bench_cycle() + 8) next += 4 * RATE;
+        env.at_edge(next + offset - 3);
+        env.master.transfer(1'b1, cedar_coinc_pkg::REG_CMD, 32'h1, result);
+        env.wait_periods(range(1, RATE));
+      end
+      for (longint offset = -2; offset <= 2; offset++) begin
+        longint unsigned next = env.last_gate_start + 4 * RATE;
+        while (next + 5 + offset < bench_cycle() + 8) next += 4 * RATE;
+        env.at_edge(next + 5 + offset - 2);
+        env.master.transfer(1'b0, cedar_coinc_pkg::REG_GATE_SEQ, 32'h0, result);
+        env.master.transfer(1'b0, cedar_coinc_pkg::REG_CH_HITS_BASE, 32'h0, result);
+      end
+    end
+    if (at_start != 3) fail("no write ended at a gate's first capture edge");
+    if (env.triggers_expected < 20) fail($sformatf("only %0d triggers", env.triggers_expected));
     env.finish();
   endtask
 

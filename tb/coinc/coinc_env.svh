@@ -49,6 +49,7 @@ class coinc_env;
   longint unsigned watchdog_limit;
   bit drops_allowed;
   bit verbose;
+  bit keep_history;  // keep every captured set and triggering period (system tests)
 
   // ---- state ----
   longint unsigned cycle;
@@ -66,6 +67,15 @@ class coinc_env;
   bit [7:0] write_addr;
   bit [31:0] write_data;
   bit [31:0] level_word[CH];  // CH_LEVEL as last written, for stimulus that crosses it
+  // With keep_history: each captured set by timestamp, and each triggering period.
+  typedef struct {
+    longint unsigned ts;
+    int unsigned term;
+    bit [15:0] hits;
+    bit [15:0] gated;
+  } trigger_log_t;
+  logic [SW*CH-1:0] history[longint unsigned];
+  trigger_log_t trigger_log[$];
 
   // ---- statistics ----
   longint unsigned trigger_cycles_checked;
@@ -106,6 +116,7 @@ class coinc_env;
     model = ccm_dpi_new(channels, ring_blocks, ring_base, ctrl_base);
     watchdog_limit = 2_000_000;
     drops_allowed = 1'b0;
+    keep_history = 1'b0;
     verbose = $test$plusargs("coinc_verbose");
     cycle = 0;
     in_reset = 1'b1;
@@ -257,6 +268,7 @@ class coinc_env;
     logic [SW*CH-1:0] bus = pins.sample;
     for (int unsigned ch = 0; ch < CH; ch++) ccm_dpi_sample(model, ch, 32'(bus[ch*SW+:SW]));
     result = ccm_dpi_period(model);
+    if (keep_history) history[ts_next] = bus;
     triggered = result & 32'hF;
     periods++;
     hits_seen += $countones(ccm_dpi_last_hits(model));
@@ -273,6 +285,14 @@ class coinc_env;
       trig_start.push_back(cycle + TRIG_FIRST);
       trig_term.push_back((result >> 8) & 3);
       triggers_expected++;
+      if (keep_history) begin
+        trigger_log_t entry;
+        entry.ts = ts_next;
+        entry.term = (result >> 8) & 3;
+        entry.hits = 16'(ccm_dpi_last_hits(model));
+        entry.gated = 16'(ccm_dpi_last_gated(model));
+        trigger_log.push_back(entry);
+      end
       if (verbose)
         $display(
             "%s @%0d: ts %0d triggers terms %b (fired %b) gated %04h hits %04h",

@@ -20,7 +20,9 @@ thesis, Universidad Autónoma de Madrid, 2013), cited below as *the reference th
    commands
    spi
    companions
+   wave
    verification
+   tsync
    coinc
 
 Conventions

@@ -1,0 +1,28 @@
+-f rtl/coinc/sim.f
+-f rtl/wave/sim.f
++incdir+tb/common
++incdir+tb/coinc
++incdir+tb/wave
++incdir+tb/coinc_sys
+-CFLAGS -DCCM_NO_MAIN
+-CFLAGS -DCWM_NO_MAIN
+tb/common/cedar_rng_pkg.sv
+tb/common/cedar_mem_if.sv
+tb/common/cedar_reg_if.sv
+tb/common/cedar_tb_pkg.sv
+tb/common/cedar_reg_master_pkg.sv
+tb/coinc/coinc_pins_if.sv
+tb/coinc/tb_coinc_pkg.sv
+tb/wave/wave_pins_if.sv
+tb/wave/wave_hook_if.sv
+tb/wave/wave_tb_pkg.sv
+tb/coinc_sys/coinc_sys_pkg.sv
+tb/coinc_sys/tb_coinc_sys.sv
+model/cedar_block_model.c
+model/dpi/cedar_block_dpi.c
+model/cedar_coinc_model.c
+model/dpi/cedar_coinc_dpi.c
+model/tools/cedar_coinc_selftest.c
+model/cedar_wave_model.c
+model/dpi/cedar_wave_dpi.c
+model/tools/cedar_wave_selftest.c

@@ -79,6 +79,9 @@ class coinc_env;
 
   // ---- statistics ----
   longint unsigned trigger_cycles_checked;
+  bit trig_q;
+  longint unsigned rise_min;  // first edge with trigger_o high, after the capture edge
+  longint unsigned rise_max;
   longint unsigned triggers_expected;  // triggering periods since start
   int unsigned term_triggers[4];
   int unsigned term_fired[4];
@@ -121,6 +124,9 @@ class coinc_env;
     cycle = 0;
     in_reset = 1'b1;
     trigger_cycles_checked = 0;
+    trig_q = 1'b0;
+    rise_min = '1;
+    rise_max = 0;
     triggers_expected = 0;
     blocks_checked = 0;
     records_checked = 0;
@@ -250,6 +256,13 @@ class coinc_env;
       fail($sformatf("trigger_o %b term %0d, expected %b term %0d", trig, term, want_trig, want_term
            ));
     trigger_cycles_checked++;
+    // Measured latency: the edge after trigger_o rises, from its period's capture edge.
+    if (trig && !trig_q && trig_start.size() > 0) begin
+      longint unsigned rise = cycle - (trig_start[0] - TRIG_FIRST);
+      if (rise < rise_min) rise_min = rise;
+      if (rise > rise_max) rise_max = rise;
+    end
+    trig_q = trig;
     // Stage 5 of the period captured five edges ago.
     while (stage5_due.size() > 0 && stage5_due[0] == cycle) begin
       void'(stage5_due.pop_front());
@@ -535,6 +548,13 @@ class coinc_env;
       fail($sformatf("BLOCKS %0d, %0d blocks exposed", data, consumer.exposed));
     read(cedar_coinc_pkg::REG_TRIGGERS, data);
     consumer.final_check();
+    if (triggers_expected != 0)
+      $display(
+          "%s: trigger_o first seen high %0d..%0d edges after the capture edge of its period (stated: rises 5 cycles after, high in cycles 6..9)",
+          name,
+          rise_min,
+          rise_max
+      );
     $display(
         "%s: %0d periods, %0d triggering periods (terms %0d %0d %0d %0d, fired %0d %0d %0d %0d), %0d hits, %0d trigger cycles checked, %0d blocks and %0d records checked, %0d dropped, %0d register reads, %0d writes, %0d slverr, %0d gate starts, %0d consistent latched sets read, %0d resets, grant withheld %0d cycles",
         name, periods, triggers_expected, term_triggers[0], term_triggers[1], term_triggers[2],

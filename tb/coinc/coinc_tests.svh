@@ -66,6 +66,7 @@ class coinc_tests;
       "random_init": test_random_init();
       "overload": test_overload();
       "boundary": test_boundary();
+      "ring_full": test_ring_full();
       default: fail($sformatf("unknown test '%s'", name));
     endcase
     $display("TEST PASSED");
@@ -241,9 +242,19 @@ class coinc_tests;
     int unsigned rounds = full_rate ? 6 : 8;
     int unsigned seq;
     bit consistent;
+    if ($value$plusargs("rounds=%d", rounds)) $display("%s: %0d rounds", name, rounds);
     for (int round = 0; round < int'(rounds); round++) begin
       for (int ch = 0; ch < int'(channels); ch++) random_channel(ch, full_rate);
       for (int t = 0; t < 4; t++) random_term(t);
+      // Most rounds keep one term on single hits of a few channels, so that every round
+      // triggers whatever the other terms draw.
+      // Their gates are one period long, so that a channel crossing at every other set
+      // makes the condition fall in between.
+      if (range(0, 3) != 0) begin
+        bit [15:0] singles = random_mask(3);
+        for (int ch = 0; ch < int'(channels); ch++) if (singles[ch]) env.set_gate(ch, 1);
+        env.set_term(range(0, 3), singles, 16'h0, 1, 1'b1, 1);
+      end
       env.write(cedar_coinc_pkg::REG_RATE_GATE, range(0, 2) == 0 ? range(1, 40) : range(100, 3000));
       random_grant();
       // Settings apply at the next gate start: now, or when the running gate ends.
@@ -258,7 +269,8 @@ class coinc_tests;
     env.finish();
     if (env.consistent_sets < 3)
       fail($sformatf("only %0d consistent latched sets", env.consistent_sets));
-    if (env.triggers_expected < 200) fail($sformatf("only %0d triggers", env.triggers_expected));
+    if (env.triggers_expected < 20 * rounds)
+      fail($sformatf("only %0d triggers in %0d rounds", env.triggers_expected, rounds));
     if (env.blocks_checked < 1) fail("no block checked");
   endtask
 
@@ -553,6 +565,47 @@ class coinc_tests;
     if (at_start != 3) fail("no write ended at a gate's first capture edge");
     if (env.triggers_expected < 20) fail($sformatf("only %0d triggers", env.triggers_expected));
     env.finish();
+  endtask
+
+  // The consumer stops releasing slots: the writer's ring fills (STATUS bit 0), the record
+  // FIFO behind it fills and drops whole records, counted and flagged on the next one pushed;
+  // trigger_o keeps every trigger. Then the consumer catches up and every block is checked.
+  task test_ring_full();
+    bit [31:0] data;
+    int unsigned polls = 0;
+    env.drops_allowed = 1'b1;
+    directed_setup(1);
+    env.set_term(0, 16'h1, 16'h0, 1, 1'b1, 1);
+    env.set_term(1, 16'h2, 16'h0, 1, 1'b1, 1);
+    apply_settings();
+    source.mode[0] = coinc_source::MODE_ALTERNATE;
+    source.idle_code[0] = LOW;
+    source.high_code[0] = HIGH;
+    if (channels > 1) begin
+      source.mode[1] = coinc_source::MODE_PULSES;
+      source.idle_code[1] = LOW;
+      source.rate[1] = 20000;
+      source.amp_min[1] = HIGH;
+      source.amp_max[1] = HIGH + 2000;
+    end
+    random_grant();
+    env.consumer.hold = 1'b1;
+    // Two records every four periods at most: the ring of ring_blocks blocks of 338 fills.
+    do begin
+      env.wait_periods(200);
+      env.read(cedar_coinc_pkg::REG_STATUS, data);
+      polls++;
+      if (polls > 200) fail("the ring never showed full in STATUS");
+    end while (!data[cedar_coinc_pkg::STATUS_RING_FULL_BIT]);
+    env.wait_periods(400);
+    env.read(cedar_coinc_pkg::REG_DROPPED, data);
+    if (data == 0) fail("no record dropped while the ring was full");
+    env.consumer.hold = 1'b0;
+    env.wait_periods(3000);
+    env.finish();
+    if (ccm_dpi_records_dropped(env.model) == 0) fail("no drop seen in the blocks");
+    $display("%s: ring full after %0d polls, %0d records dropped", name, polls,
+             ccm_dpi_records_dropped(env.model));
   endtask
 
   // Grant withheld long enough that the record FIFO fills: whole records dropped and

@@ -67,6 +67,7 @@ class coinc_tests;
       "overload": test_overload();
       "boundary": test_boundary();
       "ring_full": test_ring_full();
+      "flush": test_flush();
       default: fail($sformatf("unknown test '%s'", name));
     endcase
     $display("TEST PASSED");
@@ -564,6 +565,47 @@ class coinc_tests;
     end
     if (at_start != 3) fail("no write ended at a gate's first capture edge");
     if (env.triggers_expected < 20) fail($sformatf("only %0d triggers", env.triggers_expected));
+    env.finish();
+  endtask
+
+  // Bursts of coincidences, each followed by a quiet spell and a flush (CMD bit 1): the open
+  // block is closed padded and exposed; sometimes two flushes back to back (the second is
+  // passed on after the first and finds nothing open), sometimes a flush with nothing open.
+  task test_flush();
+    bit [31:0] data;
+    int unsigned exposed_before;
+    directed_setup(1);
+    env.set_term(0, 16'h1, 16'h0, 1, 1'b1, 1);
+    apply_settings();
+    source.idle_code[0] = LOW;
+    random_grant();
+    for (int round = 0; round < 8; round++) begin
+      int unsigned waited = 0;
+      source.mode[0] = coinc_source::MODE_ALTERNATE;
+      env.wait_periods(range(2, 400));
+      source.mode[0] = coinc_source::MODE_SCRIPT;
+      env.wait_periods(8);
+      exposed_before = env.consumer.exposed;
+      env.write(cedar_coinc_pkg::REG_CMD, 32'h2);
+      if (range(0, 2) == 0) env.write(cedar_coinc_pkg::REG_CMD, 32'h2);
+      do begin
+        env.read(cedar_coinc_pkg::REG_STATUS, data);
+        waited++;
+        if (waited > 2000) fail("flush never completed");
+      end while (data[cedar_coinc_pkg::STATUS_FLUSH_BIT] || env.consumer.exposed == exposed_before);
+      if (ccm_dpi_items_left(env.model) != 0)
+        fail($sformatf("%0d records not in a block after the flush", ccm_dpi_items_left(env.model)
+             ));
+      if (range(0, 2) == 0) begin
+        // Nothing open: the flush exposes nothing.
+        exposed_before = env.consumer.exposed;
+        env.write(cedar_coinc_pkg::REG_CMD, 32'h2);
+        env.wait_cycles(600);
+        if (env.consumer.exposed != exposed_before)
+          fail("a flush with nothing open exposed a block");
+      end
+    end
+    if (env.blocks_checked < 8) fail($sformatf("only %0d blocks", env.blocks_checked));
     env.finish();
   endtask
 

@@ -23,6 +23,7 @@ thesis, Universidad Autónoma de Madrid, 2013), cited below as *the reference th
    wave
    verification
    tsync
+   coinc
 
 Conventions
 -----------

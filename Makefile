@@ -13,7 +13,7 @@ BENCH ?=
 PYTHON ?= python3
 TOP_FILE ?= rtl/$(TOP).sv
 
-NPROC := $(shell nproc 2>/dev/null || echo 2)
+NPROC ?= $(shell nproc 2>/dev/null || echo 2)
 SYNTH_F := rtl/synth.f
 SIM_F := rtl/sim.f
 # Elaboration reads the synthesis list plus a port-only black box of the RAM macro, never the
@@ -44,10 +44,12 @@ ELAB_SCRIPT = read_slang --ignore-assertions -f $(SYNTH_F) $(MACRO_BB) --top $(T
 
 need = command -v $(1) >/dev/null || { echo "error: $(1) not found on PATH" >&2; exit 1; }
 
-.PHONY: help lint test elab venv clean check-top FORCE
+.PHONY: help lint test elab coverage mutants venv clean check-top FORCE
 
 help:
 	@echo "make lint test elab   lint, simulation tests and elaboration (what CI runs)"
+	@echo "make coverage         line, branch and cover-point coverage of the RTL over the tests"
+	@echo "make mutants          30 deliberate RTL faults on copies, each against its test"
 	@echo "make venv             Python environment for the py tests (build/venv)"
 	@echo "make synth-timing     layout-flow synthesis + slow-corner setup check (needs FLOW_HOME)"
 	@echo "make clean            remove build/"
@@ -93,6 +95,31 @@ sim-build-%: FORCE
 		-o Vtb_$* >build/sim/$*/build.log 2>&1 || { rm -f build/sim/$*/Vtb_$*; \
 		echo "build of bench $* FAILED (log build/sim/$*/build.log):" >&2; \
 		grep -E '%Error' build/sim/$*/build.log | head -20 >&2; exit 1; }
+
+# cov-build-<bench>: the same bench with Verilator's line, branch and cover-property points,
+# into build/cov/<bench>/.
+COV_FLAGS := $(SIM_FLAGS) --coverage-line --coverage-user
+
+cov-build-%: FORCE
+	@$(call need,verilator)
+	@mkdir -p build/cov/$*
+	@verilator $(COV_FLAGS) --top-module tb_$* -f tb/$*/files.f --Mdir build/cov/$* \
+		-o Vtb_$* >build/cov/$*/build.log 2>&1 || { rm -f build/cov/$*/Vtb_$*; \
+		echo "coverage build of bench $* FAILED (log build/cov/$*/build.log):" >&2; \
+		grep -E '%Error' build/cov/$*/build.log | head -20 >&2; exit 1; }
+
+# Coverage of the RTL over every sim test not marked xfail; fails under the specification's
+# figures or on a cover point never hit (scripts/coverage.sh).
+coverage:
+	@$(call need,verilator)
+	@$(call need,verilator_coverage)
+	@scripts/coverage.sh
+
+# Deliberate one-line RTL faults of tests/mutants/mutants.tsv, each on a copy of the tree
+# under build/mutants/, against the test named for it (scripts/mutants.sh).
+mutants:
+	@$(call need,verilator)
+	@scripts/mutants.sh
 
 venv: build/venv/.installed
 

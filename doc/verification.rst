@@ -79,18 +79,87 @@ Directed corner cases
 Cover points
 ------------
 
-==================================== ===============================================
-cover point                          where
-==================================== ===============================================
-every opcode, every status code      command controller unit test, top level
-each block close reason              block writer unit test
-ring full entered and left           block writer unit test, top level
-drop at each drop point              record path unit test, top level
-gap FIFO full                        record path unit test
-coefficient switch in each stage     datapath unit test
-peak detector IDLE/ARMED/LONG,       datapath unit test
-every transition
-SPI read and write to each part      SPI unit test, top level
-arbiter conflict, read limit reached arbiter unit test
-stray rvalid                         arbiter unit test
-==================================== ===============================================
+Each cover point is a ``cover property`` in a checker module of ``tb/cov/``, bound into every
+instance of its unit, so unit benches and the top-level bench all count towards it. ``make
+coverage`` fails when a point below is never hit over the test suite or has no checker, and when
+a checker has a point not listed here. Rows of a group share the description.
+
+======================================= ================================================== ====================
+cover point                             hit when                                           benches
+======================================= ================================================== ====================
+``cov_op_echo``                         the reply header of each opcode with status OK is  cmd, top
+``cov_op_stream``                       granted
+``cov_op_spi``
+``cov_op_coef``
+``cov_op_run``
+``cov_op_stop``
+``cov_op_status``
+``cov_op_chan_cfg``
+``cov_st_err_opcode``                   a reply header with each error status is granted   cmd, top
+``cov_st_err_sync``
+``cov_st_err_length``
+``cov_st_err_args``
+``cov_st_refused_device``
+``cov_st_refused_channel``
+``cov_st_refused_busy``
+``cov_echo_len_0``                      an echo reply with 0 and with 15 payload words     cmd, top
+``cov_echo_len_15``
+``cov_refused_spi_device``              a SPI command with a preselection byte of no       cmd, top
+                                        device
+``cov_refused_coef_channel``            a coefficient and a channel-configuration write to cmd, top
+``cov_refused_chan_cfg_channel``        a channel at or above channels
+``cov_refused_stream_running``          stream refused while running and while streaming;  cmd, top
+``cov_refused_stream_streaming``        run refused while streaming
+``cov_refused_run_streaming``
+``cov_doorbell_overrun``                a doorbell edge while one is already held          cmd, top
+``cov_cmd_reset_busy``                  reset while a command executes                     cmd, top
+``cov_spi_read_adc``                    a read frame and a write frame started to each of  spi, cmd, top
+``cov_spi_write_adc``                   the three parts
+``cov_spi_read_clk``
+``cov_spi_write_clk``
+``cov_spi_read_dac``
+``cov_spi_write_dac``
+``cov_ts_carry_low``                    at a strobe: a carry out of timestamp bit 15, out  capture, top
+``cov_ts_carry_mid``                    of bit 31, and the wrap of the 48-bit count
+``cov_ts_wrap``
+``cov_coef_switch_baseline``            a coefficient or configuration switch entering the dp, top
+``cov_coef_switch_iir1``                baseline tracker, IIR section 1, IIR section 2
+``cov_coef_switch_iir2``                and the peak detector
+``cov_coef_switch_peak``
+``cov_over_range_zero``                 a running sample at code 0 and at 16383; a record  dp, top
+``cov_over_range_full_scale``           with the over-range flag
+``cov_over_range_record``
+``cov_long_pulse_record``               a record with the long-pulse flag                  dp, top
+``cov_simultaneous_four_slots``         records of slots 0 to 3 of one datapath in one     dp, top
+                                        sample period
+``cov_dp_reset_running``                reset while a datapath takes running samples       dp, top
+``cov_peak_idle_armed``                 each peak-detector transition: IDLE to ARMED,      dp, top
+``cov_peak_armed_idle``                 ARMED to IDLE (record), ARMED to LONG (long-pulse
+``cov_peak_armed_long``                 record), LONG to IDLE
+``cov_peak_long_idle``
+``cov_coef_switch_in_pulse_slot0``      a coefficient or configuration switch reaching the dp, top
+``cov_coef_switch_in_pulse_slot1``      peak detector while that slot is ARMED (inside a
+``cov_coef_switch_in_pulse_slot2``      pulse), on each slot
+``cov_coef_switch_in_pulse_slot3``
+``cov_drop_merge_fifo``                 a whole record dropped at a full merge FIFO and at writer, top
+``cov_drop_staging``                    full staging
+``cov_drop_run``                        a gap-flagged record accepted after two or more    writer, top
+                                        drops
+``cov_gap_fifo_full``                   the gap FIFO full                                  writer
+``cov_wr_close_full``                   a block closed full; padded by a stop (flush), by  writer, top
+``cov_wr_stop_partial``                 the flush timeout, by the span limit
+``cov_wr_flush_timeout``
+``cov_wr_span_limit``
+``cov_wr_stream_count``                 a stream that ends at its block count; an endless  writer, top
+``cov_wr_stream_until_stop``            stream ended by stop
+``cov_wr_ring_full_poll``               a consumer-index read answered while the ring is   writer, top
+``cov_wr_ring_full_left``               full; the ring-full flag falling
+``cov_wr_drop_flag``                    a block header written with the drop flag          writer, top
+``cov_wr_reset_busy``                   reset while the writer is inside a block           writer, top
+``cov_arb_conflict``                    both masters requesting in one cycle; a read held  arbiter, writer, top
+``cov_arb_read_limit``                  back at the read limit; rvalid with no read
+``cov_arb_stray_rvalid``                outstanding
+``cov_top_grant_withheld_staging_full`` a memory request waiting for its grant while       top
+                                        staging is full
+``cov_top_reset_running``               reset at the pin during a run                      top
+======================================= ================================================== ====================

@@ -2,10 +2,15 @@
 # Runs the tests of every tb/<bench>/tests.list: builds each bench once, runs the selected tests in parallel,
 # prints one line per test and closes with "N passed, N failed". TESTS and BENCH (names,
 # space-separated) narrow the selection; TEST_TIMEOUT is the limit per test in seconds.
+# COVERAGE=1 runs the sim tests that are not marked xfail on coverage builds (build/cov/), each
+# writing build/cov/data/<name>.dat; JOBS sets the parallel jobs (default: the core count).
 set -uo pipefail
 cd "$(dirname "$0")/.."
-export LOGS=build/sim/logs TIMEOUT=${TEST_TIMEOUT:-300}
-jobs=$(nproc 2>/dev/null || echo 2)
+export COVERAGE=${COVERAGE:-0} TIMEOUT=${TEST_TIMEOUT:-300}
+export BUILD=build/sim
+[[ $COVERAGE == 1 ]] && BUILD=build/cov
+export LOGS=$BUILD/logs
+jobs=${JOBS:-$(nproc 2>/dev/null || echo 2)}
 
 die() { echo "run_tests: $*" >&2; exit 2; }
 for tool in make timeout xargs; do command -v "$tool" >/dev/null || die "$tool not found on PATH"; done
@@ -31,6 +36,7 @@ while IFS=$'\t' read -r list lineno line; do
   names+="$name " benches+="$bench "
   [[ -n ${TESTS:-} && " $TESTS " != *" $name "* ]] && continue
   [[ -n ${BENCH:-} && " $BENCH " != *" $bench "* ]] && continue
+  [[ $COVERAGE == 1 && ( ${words[0]} == py || $line =~ ^[[:space:]]*xfail ) ]] && continue
   selected+=("$line")
 done < <(awk -v OFS='\t' '{ print FILENAME, FNR, $0 }' "${lists[@]}")
 for name in ${TESTS:-}; do [[ $names == *" $name "* ]] || die "no test named $name in tb/*/tests.list"; done
@@ -39,8 +45,9 @@ for bench in ${BENCH:-}; do [[ $benches == *" $bench "* ]] || die "no bench name
 
 # Build each bench of the selection once, in parallel.
 mkdir -p "$LOGS"
-targets=$(printf '%s\n' "${selected[@]}" | awk '{ if ($1 == "xfail") $1 = ""; $0 = $0 }
-  $1 == "sim" { print "sim-build-" $3 }' | sort -u)
+[[ $COVERAGE == 1 ]] && mkdir -p "$BUILD/data"
+targets=$(printf '%s\n' "${selected[@]}" | awk -v kind="${BUILD#build/}" '{ if ($1 == "xfail") $1 = ""; $0 = $0 }
+  $1 == "sim" { print kind "-build-" $3 }' | sort -u)
 build_failed=0
 if [[ -n $targets ]]; then
   # shellcheck disable=SC2086
@@ -56,8 +63,12 @@ run_one() {
   local log=$LOGS/$name.log
   if [[ ${words[0]} == sim ]]; then
     local seed=${words[3]}
-    cmd=("build/sim/${words[2]}/Vtb_${words[2]}" "+seed=$seed" "+verilator+seed+$seed"
+    cmd=("$BUILD/${words[2]}/Vtb_${words[2]}" "+seed=$seed" "+verilator+seed+$seed"
       "+verilator+rand+reset+2" "${words[@]:4}")
+    if [[ $COVERAGE == 1 ]]; then
+      rm -f "$BUILD/data/$name.dat"
+      cmd+=("+verilator+coverage+file+$BUILD/data/$name.dat")
+    fi
   else
     cmd=(build/venv/bin/python "${words[2]}" "${words[@]:3}")
   fi

@@ -7,3 +7,4 @@ tb/common/cedar_tb_pkg.sv
 model/cedar_block_model.c
 model/dpi/cedar_block_dpi.c
 tb/arbiter/tb_arbiter.sv
+-f tb/cov/arbiter.f

@@ -5,3 +5,4 @@ rtl/cedar_strobe_gen.sv
 rtl/cedar_sample_capture.sv
 tb/capture/capture_check.sv
 tb/capture/tb_capture.sv
+-f tb/cov/capture.f

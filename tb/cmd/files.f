@@ -14,3 +14,4 @@ model/cedar_block_model.c
 model/dpi/cedar_block_dpi.c
 model/cedar_cmd_model.c
 model/dpi/cedar_cmd_dpi.c
+-f tb/cov/cmd.f

@@ -12,3 +12,4 @@ tb/dp/tb_dp_pkg.sv
 tb/dp/tb_dp.sv
 model/cedar_dp_model.c
 model/dpi/cedar_dp_dpi.c
+-f tb/cov/dp.f

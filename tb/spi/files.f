@@ -7,3 +7,4 @@ tb/common/cedar_spi_if.sv
 tb/common/cedar_spi_pkg.sv
 tb/spi/spi_ctl_if.sv
 tb/spi/tb_spi.sv
+-f tb/cov/spi.f

@@ -17,3 +17,4 @@ model/cedar_cmd_model.c
 model/dpi/cedar_dp_dpi.c
 model/dpi/cedar_block_dpi.c
 model/dpi/cedar_cmd_dpi.c
+-f tb/cov/top.f

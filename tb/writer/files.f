@@ -15,3 +15,4 @@ tb/writer/tb_writer_pkg.sv
 tb/writer/tb_writer.sv
 model/cedar_block_model.c
 model/dpi/cedar_block_dpi.c
+-f tb/cov/writer.f

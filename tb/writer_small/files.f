@@ -17,3 +17,4 @@ tb/writer/tb_writer.sv
 model/cedar_block_model.c
 model/dpi/cedar_block_dpi.c
 tb/writer_small/tb_writer_small.sv
+-f tb/cov/writer.f

@@ -1,0 +1,2 @@
+tb/cov/cedar_cov_dp.sv
+tb/cov/cedar_cov_peak.sv

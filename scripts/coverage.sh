@@ -10,6 +10,8 @@ plan=doc/verification.rst
 exclusions=tb/cov/exclusions.txt
 die() { echo "coverage: $*" >&2; exit 1; }
 start=$(date +%s)
+rm -rf "$out/logs" "$out/data"
+mkdir -p "$out"
 
 echo "coverage: $(date -u '+%Y-%m-%d %H:%M UTC'), every sim test not marked xfail"
 COVERAGE=1 scripts/run_tests.sh >"$out/tests.log" 2>&1

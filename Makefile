@@ -52,6 +52,7 @@ help:
 	@echo "make mutants          30 deliberate RTL faults on copies, each against its test"
 	@echo "make venv             Python environment for the py tests (build/venv)"
 	@echo "make synth-timing     layout-flow synthesis + slow-corner setup check (needs FLOW_HOME)"
+	@echo "make formal           SymbiYosys proofs of the control properties (formal/)"
 	@echo "make clean            remove build/"
 	@echo "TOP=<module> PARAMS='NAME=VALUE ...' TESTS='<test> ...' BENCH='<bench> ...'"
 
@@ -136,3 +137,4 @@ clean:
 FORCE:
 
 include flow/synth_timing.mk
+include formal/formal.mk

@@ -488,4 +488,26 @@ module cedar_channel_dp #(
   else $error("cedar_channel_dp: record from an invalid slot, a stopped period or bad fields");
   // verilator lint_on TICKCOUNT
 
+  // Each slot's active copies across the four stages, in the order of its shadow set.
+  shadow_set_t [SLOTS-1:0] active_set;
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_mix_check
+    assign active_set[slot] = '{
+            k1: u_section1.active_coef_q[slot],
+            k2: u_section2.active_coef_q[slot],
+            threshold: u_peak_detect.active_threshold_q[slot],
+            enable: u_peak_detect.active_enable_q[slot],
+            negative: u_baseline.active_negative_q[slot],
+            shift: u_baseline.active_shift_q[slot],
+            guard: u_baseline.active_guard_q[slot],
+            holdoff: u_baseline.active_holdoff_q[slot]
+        };
+    // As the switching sample leaves the last stage, every stage's active copy of its slot
+    // holds the bank's shadow set: no sample of the channel runs on a mix of two sets.
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     peak_tick && peak_apply && peak_slot == SLOT_W'(slot)
+                     |-> active_set[slot] == shadow_set[slot])
+    else $error("cedar_channel_dp: stages hold a mix of coefficient sets after a switch");
+  end
+
 endmodule

@@ -265,4 +265,9 @@ module cedar_spi_master
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |=> !done_o)
   else $error("cedar_spi_master: done longer than one cycle");
 
+  // No more than 24 SCLK periods inside one chip-select window.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      check_rises_q <= EDGE_COUNT_W'(SPI_FRAME_W))
+  else $error("cedar_spi_master: more than 24 SCLK periods in one frame");
+
 endmodule

@@ -224,5 +224,13 @@ module cedar_staging_fifo #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !(ram_wr_en && ram_rd_en && ram_wr_ptr_q == ram_rd_ptr_q))
   else $error("cedar_staging_fifo: RAM read and write of the same word");
+  // The level follows the records taken and popped: a write while full and a pop while
+  // empty change nothing.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) |-> 32'(total_q) == $past(
+      32'(total_q) + 32'(wr_take) - 32'(pop_take)
+  ))
+  else $error("cedar_staging_fifo: level does not follow the writes and pops taken");
 
 endmodule

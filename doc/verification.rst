@@ -76,6 +76,26 @@ Directed corner cases
 * over-range codes 0 and 16383; long pulse;
 * reset in operation; random initial state.
 
+Coverage
+--------
+
+``make coverage`` builds every bench again with Verilator's line and branch points and the
+cover properties (``build/cov/``), runs every sim test of the test lists that is not marked
+``xfail`` (the py tests touch no RTL), merges the data of the tests that passed with
+``verilator_coverage`` and reports, per RTL file of ``rtl/`` (the macro's simulation model in
+``rtl/sim/`` and the benches left out) and for the design as a whole, the share of Verilator's
+line points (statement blocks) and branch points (each arm of ``if``, ``case`` and ``?:``)
+that some test reached. A point counts once however many instances or parameter sets carry it.
+The target is 90 % of lines and 90 % of branches for the design; the target fails the run, so
+does any failing test or cover point that is never hit.
+
+Exclusions are listed, each with its reason, in ``tb/cov/exclusions.txt``: default arms of
+state machines whose state is reset and only ever assigned named states, the opcode dispatch
+default that validation makes unreachable, constant functions that run only at elaboration,
+and one saturation that the block format bounds far below its width. Nothing is excluded
+because no test reaches it: the uncovered points stay in the figures (``build/cov/uncovered.txt``
+lists them, ``build/cov/annotate/`` marks them in the sources).
+
 Cover points
 ------------
 
@@ -156,10 +176,27 @@ cover point                             hit when                                
 ``cov_wr_ring_full_left``               full; the ring-full flag falling
 ``cov_wr_drop_flag``                    a block header written with the drop flag          writer, top
 ``cov_wr_reset_busy``                   reset while the writer is inside a block           writer, top
-``cov_arb_conflict``                    both masters requesting in one cycle; a read held  arbiter, writer, top
-``cov_arb_read_limit``                  back at the read limit; rvalid with no read
-``cov_arb_stray_rvalid``                outstanding
+``cov_arb_conflict``                    two masters or more eligible in one cycle; a       arbiter, writer, top
+``cov_arb_read_limit``                  read held back at the read limit; rvalid with no
+``cov_arb_stray_rvalid``                read outstanding
 ``cov_top_grant_withheld_staging_full`` a memory request waiting for its grant while       top
                                         staging is full
 ``cov_top_reset_running``               reset at the pin during a run                      top
 ======================================= ================================================== ====================
+
+Mutation testing
+----------------
+
+``make mutants`` checks that the tests find real faults. ``tests/mutants/mutants.tsv`` holds 30
+deliberate one-line faults of the RTL, on lines drawn once at random across the units of
+``cedar_daq`` (its synthesis list without the package), half of them in control logic (state
+machines, handshakes, counters, flags): for each the file, line, old text, new text and the test
+that must catch it. The table's header records the draw command, its seed and how the candidate
+lines were listed, and which drawn lines were passed over and why. ``scripts/mutants.sh``
+applies each fault to its own copy of the tree under ``build/mutants/`` (never to the tree
+itself), checks that the old text is on its line, builds the named test's bench and runs that
+test, four faults at a time, after the named tests have passed on an unchanged copy. A fault
+counts as caught only when its test fails; a build error or a wall-clock time-out is not a
+catch (the bench's own cycle watchdog is). A fault that survives gets a new test, or an
+equivalence proof with ``eqy`` kept beside the table; at most two are waived, each with its
+reason in the table.

@@ -166,19 +166,24 @@ cover point                             hit when                                
 ``cov_drop_run``                        a gap-flagged record accepted after two or more    writer, top
                                         drops
 ``cov_gap_fifo_full``                   the gap FIFO full                                  writer
+``cov_drop_age``                        a record dropped for its age at the staging head;  writer, top
+``cov_drop_age_carried``                a record accepted after aged ones, carrying their
+                                        drop count
 ``cov_wr_close_full``                   a block closed full; padded by a stop (flush), by  writer, top
 ``cov_wr_stop_partial``                 the flush timeout, by the span limit
 ``cov_wr_flush_timeout``
 ``cov_wr_span_limit``
+``cov_wr_close_no_fit``                 a block closed padded for a record that does not   writer_words
+                                        fit in it
 ``cov_wr_stream_count``                 a stream that ends at its block count; an endless  writer, top
 ``cov_wr_stream_until_stop``            stream ended by stop
 ``cov_wr_ring_full_poll``               a consumer-index read answered while the ring is   writer, top
 ``cov_wr_ring_full_left``               full; the ring-full flag falling
 ``cov_wr_drop_flag``                    a block header written with the drop flag          writer, top
 ``cov_wr_reset_busy``                   reset while the writer is inside a block           writer, top
-``cov_arb_conflict``                    two masters or more eligible in one cycle; a       arbiter, writer, top
-``cov_arb_read_limit``                  read held back at the read limit; rvalid with no
-``cov_arb_stray_rvalid``                read outstanding
+``cov_arb_conflict``                    masters 0 and 1 requesting in one cycle; a read    arbiter, writer, top
+``cov_arb_read_limit``                  of either held back at the read limit; rvalid
+``cov_arb_stray_rvalid``                with no read outstanding
 ``cov_top_grant_withheld_staging_full`` a memory request waiting for its grant while       top
                                         staging is full
 ``cov_top_reset_running``               reset at the pin during a run                      top

@@ -18,3 +18,4 @@ tb/writer/tb_writer.sv
 model/cedar_block_model.c
 model/dpi/cedar_block_dpi.c
 tb/writer_ring32/tb_writer_ring32.sv
+-f tb/cov/writer.f

@@ -10,3 +10,4 @@ tb/writer_words/tb_writer_words_pkg.sv
 tb/writer_words/tb_writer_words.sv
 model/cedar_block_model.c
 model/dpi/cedar_block_dpi.c
+-f tb/cov/writer_words.f

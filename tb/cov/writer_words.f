@@ -1,0 +1,1 @@
+tb/cov/cedar_cov_writer.sv

@@ -1,7 +1,7 @@
 # cedar-daq: formal proofs (make formal), included by the Makefile.
 # SymbiYosys proofs: formal/<unit>/<unit>.sby, every task of it into build/formal/<unit>_<task>/.
 # A task passes only on sby's status PASS: FAIL, UNKNOWN, ERROR, TIMEOUT or no status fails it.
-FORMAL_UNITS := spi_master channel_dp staging_fifo block_writer
+FORMAL_UNITS := spi_master channel_dp staging_fifo record_merge record_feed block_writer
 FORMAL_JOBS ?= 4
 FORMAL_TOOLS := sby yosys yosys-abc yosys-smtbmc boolector
 

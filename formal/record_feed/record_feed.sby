@@ -1,0 +1,22 @@
+# Record feed: staging popped only while valid, the gap FIFO exactly for a popped gap-flagged
+# record, one drop counted per record dropped here. Unbounded (ABC PDR).
+[tasks]
+prove
+
+[options]
+mode prove
+timeout 300
+
+[engines]
+abc pdr
+
+[script]
+read_slang --ignore-assertions cedar_pkg.sv cedar_record_feed.sv fv_record_feed_dut.sv --top fv_record_feed_dut
+read_slang cedar_pkg.sv fv_record_feed.sv --top fv_record_feed
+prep -top fv_record_feed
+
+[files]
+rtl/cedar_pkg.sv
+rtl/cedar_record_feed.sv
+formal/record_feed/fv_record_feed_dut.sv
+formal/record_feed/fv_record_feed.sv

@@ -25,12 +25,13 @@ class top_tests;
   longint unsigned seed;
 
   function new(cedar_pkg::cfg_t cfg, virtual top_pins_if pins, virtual cedar_mem_if mem,
-               virtual cedar_spi_if spi_pins);
+               virtual cedar_spi_if spi_pins, virtual cedar_reg_if reg_0,
+               virtual cedar_reg_if reg_1, virtual cedar_reg_if reg_2);
     this.cfg = cfg;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", name)) name = "echo";
     if (name.len() > 4 && name.substr(0, 3) == "top_") name = name.substr(4, name.len() - 1);
-    env = new(cfg, pins, mem, spi_pins, seed);
+    env = new(cfg, pins, mem, spi_pins, reg_0, reg_1, reg_2, seed);
     pc = env.pc;
     sb = env.sb;
     source = env.source;
@@ -128,6 +129,12 @@ class top_tests;
       "random_init": test_random_init();
       "random_mix": test_random_mix();
       "ts_carry": test_ts_carry();
+      "flush_timeout": test_flush_timeout();
+      "doorbell_irq": test_doorbell_irq();
+      "saturate": test_saturate();
+      "record_rate": test_record_rate();
+      "ring_wrap": test_ring_wrap();
+      "reg": test_reg();
       default: fail($sformatf("unknown test '%s'", name));
     endcase
     $display("TEST PASSED");
@@ -261,8 +268,16 @@ class top_tests;
     source.rail_off[LONG_PULSE_CHANNEL] = 1'b1;
     long_start = sb.captures + 100;
     long_due = long_start + longint'(cfg.long_pulse_limit);
+    // Without channels 3 and 12 the long-pulse channel itself reaches the rails, outside the
+    // long pulse.
+    if (cfg.channels < 4) begin
+      source.amp_max[LONG_PULSE_CHANNEL] = 16000;
+      source.rail_off[LONG_PULSE_CHANNEL] = 1'b0;
+      source.hush_from[LONG_PULSE_CHANNEL] = long_start;
+      source.hush_until[LONG_PULSE_CHANNEL] = long_due + LONG_PULSE_EXTRA + LONG_HUSH_AFTER;
+    end
     long_dp_first = LONG_PULSE_CHANNEL - LONG_PULSE_CHANNEL % cedar_pkg::SLOTS_PER_DP;
-    long_dp_last = long_dp_first + cedar_pkg::SLOTS_PER_DP - 1;
+    long_dp_last  = long_dp_first + cedar_pkg::SLOTS_PER_DP - 1;
     if (long_dp_last >= int'(cfg.channels)) long_dp_last = int'(cfg.channels) - 1;
     for (int ch = long_dp_first; ch <= long_dp_last; ch++) begin
       if (ch == LONG_PULSE_CHANNEL) continue;
@@ -315,6 +330,7 @@ class top_tests;
   // --- simultaneous pulses -----------------------------------------------------------------
   task test_simultaneous();
     int unsigned rounds = 30;
+    int unsigned required = 0;  // four records a round, or as many as channels pulsed
     env.watchdog_limit = 400_000;
     // No noise: equal pulses on channels with different baselines then give equal filter
     // outputs, so their records fall due in the same period.
@@ -326,11 +342,12 @@ class top_tests;
       longint unsigned start = sb.captures + 20;
       bit all_channels = round % 6 >= 3;
       int first = all_channels ? 0 : 4;
-      int last = all_channels ? int'(cfg.channels) - 1 : 7;
+      int last = all_channels || cfg.channels < 8 ? int'(cfg.channels) - 1 : 7;
       // Below the rails for every baseline, so that equal pulses stay equal.
       int amp = rng.range(1500, 9000);
       int rise = rng.range(1, 5);
       int fall = rng.range(4, 20);
+      required += last - first + 1 < 4 ? last - first + 1 : 4;
       for (int ch = first; ch <= last; ch++) begin
         // Equal pulses in some rounds, different heights and shapes in the others.
         if (round % 2 == 0) source.add_pulse(start, ch, amp, rise, fall);
@@ -344,17 +361,16 @@ class top_tests;
     stop_off();
     env.finish(name);
     $display(
-        "simultaneous: %0d rounds, records %0d bit-exact and in emission order, max records in one period %0d (%0d expected), dropped %0d (target 0 with the default merge FIFOs)",
+        "simultaneous: %0d rounds, records %0d bit-exact and in emission order, max records in one period %0d (%0d expected), dropped %0d (target 0)",
         rounds, sb.records_matched, sb.max_records_per_period, cfg.channels, sb.records_dropped);
     if (sb.max_records_per_period < cfg.channels)
       fail($sformatf("no period had %0d simultaneous records", cfg.channels));
-    if (shallow_merge()) begin
-      // Four records of one datapath in one period overflow a merge FIFO of two.
-      if (sb.records_dropped == 0) fail("no merge-FIFO drop with simultaneous pulses");
-    end else if (sb.records_matched < 4 * rounds) begin
-      fail("fewer records than four per round");
-    end
-    if (!shallow_merge() && sb.records_matched != sb.records_emitted) fail("records missing");
+    // Rounds are far apart, so each round's burst meets empty merge FIFOs: at every legal
+    // depth one record on every channel in one period passes without a drop (record rate).
+    if (sb.records_matched < required)
+      fail("fewer records than four per round (or than the channels of a round with fewer)");
+    if (sb.records_dropped != 0) fail("records dropped under simultaneous pulses");
+    if (sb.records_matched != sb.records_emitted) fail("records missing");
   endtask
 
   // --- coefficient change in the middle of a pulse -----------------------------------------
@@ -551,7 +567,7 @@ class top_tests;
     top_reply first;
     top_reply held;
     bit [31:0] words[$];
-    bit [7:0] unknown[$] = '{8'h00, 8'h09, 8'h10, 8'h7F, 8'h80, 8'hFF};
+    bit [7:0] unknown[$] = '{8'h00, 8'h0A, 8'h10, 8'h7F, 8'h80, 8'hFF};
     bit [7:0] syncs[$] = '{8'h00, 8'h5A, 8'hA4, 8'hFF};
     int counts[$] = '{0, 2};
     env.watchdog_limit = 400_000;
@@ -982,5 +998,562 @@ class top_tests;
         pc.per_status[cedar_pkg::ST_REFUSED_DEVICE] + pc.per_status[cedar_pkg::ST_REFUSED_CHANNEL] + pc.per_status[cedar_pkg::ST_REFUSED_BUSY],
         sb.total_matched + sb.records_matched, sb.total_dropped + sb.records_dropped,
         env.resets - resets_before);
+  endtask
+  // --- flush timeout -----------------------------------------------------------------------
+  // A few records, then none: the open block is closed, padded and exposed once flush_timeout
+  // periods have passed since it opened, its records bit-exact. The SRAM log gives the cycles
+  // from the request of the block's first payload word to that of its first pad word.
+  task test_flush_timeout();
+    localparam int unsigned ROUNDS = 5;
+    localparam longint unsigned SLACK_CYCLES = 12;
+    longint unsigned timeout_cycles = longint'(cfg.flush_timeout) * cedar_pkg::STAGE_CYCLES;
+    longint unsigned delay_min = 0;
+    longint unsigned delay_max = 0;
+    longint unsigned stop_delay;
+    int unsigned timeout_blocks = 0;
+    int unsigned exposed_before;
+    top_block blk;
+    if (cfg.flush_timeout == 0) fail("the configuration has no flush timeout");
+    env.watchdog_limit = (ROUNDS + 2) * (timeout_cycles + 30_000) + 100_000;
+    setup_channels(16'h0000, 2, 400, 6000);
+    source.set_rate_all(0);
+    env.wait_periods(200);
+    run_on();
+    for (int round = 0; round < int'(ROUNDS); round++) begin
+      longint unsigned emitted_before = sb.records_emitted;
+      int pulses = round == 0 ? 1 : rng.range(2, 6);
+      bit grant_high = round < int'(ROUNDS) - 1;
+      longint unsigned delay;
+      int unsigned count;
+      exposed_before = env.consumer.exposed;
+      if (grant_high) env.grant_always();
+      else env.grant_random(50, 8, 1, 4);
+      for (int index = 0; index < pulses; index++)
+      source.add_pulse(sb.captures + 10 + 60 * longint'(index), rng.range(0, cfg.channels - 1),
+                       rng.range(2000, 6000), 2, 6);
+      env.wait_blocks(exposed_before + 1, int'(timeout_cycles) + 240 * pulses + 40_000);
+      env.wait_cycles(20);
+      blk   = env.block_check.recent[$];
+      count = blk.count();
+      if (env.consumer.exposed != exposed_before + 1)
+        fail($sformatf(
+             "round %0d: %0d blocks exposed, expected 1",
+             round,
+             env.consumer.exposed - exposed_before
+             ));
+      if (!blk.flags() [cedar_pkg::BLK_FLAG_PADDED]) fail("the timed-out block is not padded");
+      if (count == 0 || count != sb.records_emitted - emitted_before)
+        fail($sformatf(
+             "round %0d: block of %0d records, the model emitted %0d",
+             round,
+             count,
+             sb.records_emitted - emitted_before
+             ));
+      delay = env.sram.last_write[blk.raw.address+cedar_addr_t'(
+          cedar_pkg::HEADER_WORDS+2*count)].req_cycle - blk.raw.first_payload.req_cycle;
+      $display(
+          "flush_timeout: round %0d: %0d records, first payload word to first pad word %0d cycles (%s)",
+          round, count, delay, grant_high ? "grant always high" : "grant random 50%");
+      if (delay + cedar_pkg::STAGE_CYCLES < timeout_cycles)
+        fail($sformatf(
+             "block closed %0d cycles after it opened, flush_timeout is %0d cycles",
+             delay,
+             timeout_cycles
+             ));
+      if (grant_high) begin
+        if (delay > timeout_cycles + SLACK_CYCLES)
+          fail($sformatf(
+               "block closed %0d cycles after it opened, flush_timeout is %0d cycles",
+               delay,
+               timeout_cycles
+               ));
+        if (delay_min == 0 || delay < delay_min) delay_min = delay;
+        if (delay > delay_max) delay_max = delay;
+      end
+      timeout_blocks++;
+      env.wait_periods(rng.range(10, 300));
+    end
+    // A stop before the timeout pads the open block at once; the empty ring then stays quiet
+    // past the timeout.
+    env.grant_always();
+    exposed_before = env.consumer.exposed;
+    source.add_pulse(sb.captures + 10, 0, 5000, 2, 6);
+    env.wait_periods(150);
+    stop_off();
+    env.wait_cycles(20);
+    blk = env.block_check.recent[$];
+    if (env.consumer.exposed != exposed_before + 1 || !blk.flags() [cedar_pkg::BLK_FLAG_PADDED])
+      fail("stop before the timeout did not expose one padded block");
+    stop_delay = env.sram.last_write[blk.raw.address+cedar_addr_t'(
+        cedar_pkg::HEADER_WORDS+2*blk.count())].req_cycle - blk.raw.first_payload.req_cycle;
+    if (stop_delay >= timeout_cycles) fail("the stop's block was closed by the timeout");
+    env.wait_cycles(int'(timeout_cycles) + 4000);
+    if (env.consumer.exposed != exposed_before + 1) fail("a block was exposed after the stop");
+    env.finish(name);
+    $display(
+        "flush_timeout: %0d blocks closed by the timeout, padded, records bit-exact; first payload word to first pad word %0d..%0d cycles with grant always high (target flush_timeout %0d periods = %0d cycles, allowed %0d..%0d)",
+        timeout_blocks, delay_min, delay_max, cfg.flush_timeout, timeout_cycles,
+        timeout_cycles - cedar_pkg::STAGE_CYCLES, timeout_cycles + SLACK_CYCLES);
+    $display("flush_timeout: a stop %0d cycles after the block opened padded it at once",
+             stop_delay);
+  endtask
+
+  // --- doorbell edge during the reply interrupt pulse ----------------------------------------
+  // The specification's doorbell rule: a command that has replied is done, so an edge while
+  // reply_irq_o is still high starts the next command. The edge is placed at every cycle of
+  // the pulse (a sample of them for a long pulse), after an echo, and the next command (echo
+  // or status) must reply, checked against the model, with no overrun counted.
+  task test_doorbell_irq();
+    int unsigned pulse = cfg.irq_pulse_cycles;
+    int positions[$];
+    int unsigned latency_max = 0;
+    int position_min = int'(pulse);
+    int position_max = 0;
+    top_reply reply;
+    env.watchdog_limit = 600_000;
+    pc.reply_timeout   = 20_000;
+    if (pulse <= 24) begin
+      for (int position = 0; position < int'(pulse); position++) positions.push_back(position);
+    end else begin
+      positions = '{0, 1, 2, int'(pulse) - 3, int'(pulse) - 2, int'(pulse) - 1};
+      repeat (18) positions.push_back(rng.range(3, int'(pulse) - 4));
+    end
+    foreach (positions[index]) begin
+      top_reply first;
+      top_reply second;
+      bit [31:0] args[$];
+      bit irq_high = 1'b0;
+      bit rung = 1'b0;
+      bit second_status = index % 3 == 2;
+      int position = positions[index];
+      // The edge is placed from the falling clock edge that first sees the pulse.
+      fork
+        begin
+          bit irq_q = 1'b1;
+          forever begin
+            @(negedge env.pins.clk);
+            if (env.pins.reply_irq === 1'b1 && !irq_q) break;
+            irq_q = env.pins.reply_irq === 1'b1;
+          end
+          pc.ring_doorbell_at(pc.cycle + longint'(position), irq_high);
+          rung = 1'b1;
+        end
+      join_none
+      repeat (rng.range(0, 6)) args.push_back(rng.next32());
+      first = pc.prepare(pc.command_word(cedar_pkg::OP_ECHO, args.size()), args);
+      sb.hold();
+      pc.mark_doorbell(first);
+      pc.ring_doorbell(1'b1);
+      pc.wait_reply(first);
+      pc.check_reply(first, 1'b0);
+      sb.release_hold();
+      expect_status(first, cedar_pkg::ST_OK);
+      // The next command's mailbox is in place before the chip can read it (the doorbell
+      // synchronizer alone takes two cycles).
+      args.delete();
+      if (second_status) begin
+        second = pc.prepare(pc.command_word(cedar_pkg::OP_STATUS, 0), args);
+      end else begin
+        repeat (rng.range(1, 8)) args.push_back(rng.next32());
+        second = pc.prepare(pc.command_word(cedar_pkg::OP_ECHO, args.size()), args);
+        sb.hold();
+      end
+      pc.mark_doorbell(second);
+      while (!rung) env.wait_cycles(1);
+      if (!irq_high)
+        fail($sformatf(
+             "test error: the doorbell edge at cycle %0d of the pulse came after it", position));
+      pc.wait_reply(second);
+      pc.check_reply(second, 1'b0);
+      if (!second_status) sb.release_hold();
+      expect_status(second, cedar_pkg::ST_OK);
+      if (second.latency() > latency_max) latency_max = second.latency();
+      if (position < position_min) position_min = position;
+      if (position > position_max) position_max = position;
+      env.wait_cycles(int'(pulse) + rng.range(2, 20));
+    end
+    // The model counts no overrun: a status reply compares the count exactly.
+    pc.status_cmd(reply);
+    if (reply.words[7] != 0) fail($sformatf("%0d doorbell overruns counted", reply.words[7]));
+    env.finish(name);
+    $display(
+        "doorbell_irq: %0d doorbell edges inside the reply pulse (irq_pulse_cycles %0d, cycles %0d..%0d of it): each started its command, replies checked, overruns 0; doorbell to reply at most %0d cycles",
+        positions.size(), pulse, position_min, position_max, latency_max);
+  endtask
+
+  // --- saturation of the counters ------------------------------------------------------------
+  // Bench-side presets bring each 32-bit status counter, the 48-bit sample counter and the
+  // record merge's 16-bit pending gap count close to their maxima; events then pass them.
+  // The status command reads each back at its maximum, twice, and the block holding the
+  // record that carries the saturated gap count matches the block model.
+  task test_saturate();
+    localparam longint unsigned MAX16 = 64'hFFFF;
+    localparam longint unsigned MAX32 = 64'hFFFF_FFFF;
+    localparam longint unsigned MAX48 = 64'hFFFF_FFFF_FFFF;
+    localparam int unsigned CNT_CMD_ERRORS = 4;
+    localparam int unsigned CNT_OVERRUNS = 5;
+    localparam int unsigned CNT_PROTO = 6;
+    top_reply reply;
+    longint unsigned previous;
+    longint unsigned gap_preset = MAX16;
+    longint unsigned samples;
+    int unsigned gap_tries = 0;
+    bit [31:0] args[$];
+    env.watchdog_limit = 1_500_000;
+    sb.drops_allowed   = 1'b1;
+    setup_channels(16'h0F0F, 2, 200, 6000);
+    source.set_rate_all(4000);
+    source.fall_max = 8;
+    env.wait_periods(200);
+    run_on();
+    env.wait_periods(300);
+    // Counters the model keeps are checked at the preset, then set in the model as well.
+    env.preset(PRESET_CMD_ERRORS, MAX32 - 2, previous);
+    if (previous != cedar_cmd_dpi_counter(CNT_CMD_ERRORS))
+      fail("command errors previous the preset");
+    cedar_cmd_dpi_set_counter(CNT_CMD_ERRORS, MAX32 - 2);
+    env.preset(PRESET_OVERRUNS, MAX32 - 1, previous);
+    if (previous != cedar_cmd_dpi_counter(CNT_OVERRUNS)) fail("overruns previous the preset");
+    cedar_cmd_dpi_set_counter(CNT_OVERRUNS, MAX32 - 1);
+    env.preset(PRESET_PROTO_ERRORS, MAX32 - 1, previous);
+    if (previous != cedar_cmd_dpi_counter(CNT_PROTO)) fail("protocol errors previous the preset");
+    cedar_cmd_dpi_set_counter(CNT_PROTO, MAX32 - 1);
+    env.preset(PRESET_SAMPLES, MAX48 - 300 * longint'(cfg.channels), previous);
+    env.preset(PRESET_RECORDS, MAX32 - 5, previous);
+    env.preset(PRESET_DROPS, MAX32 - 5, previous);
+    env.preset(PRESET_BLOCKS, MAX32 - 1, previous);
+    pc.counters_preset = 1'b1;
+    // Right after the presets: every count at or above its preset (none wrapped).
+    pc.status_cmd(reply);
+    samples = {reply.words[2][15:0], reply.words[1]};
+    if (samples < MAX48 - 300 * longint'(cfg.channels) || reply.words[3] < MAX32 - 5 ||
+        reply.words[4] < MAX32 - 5 || reply.words[5] < MAX32 - 1)
+      fail($sformatf(
+           "status after the presets: samples %0h records %0h drops %0h blocks %0h",
+           samples,
+           reply.words[3],
+           reply.words[4],
+           reply.words[5]
+           ));
+    // Command errors, overruns and protocol errors past their maxima.
+    for (int index = 0; index < 3; index++)
+      send_and_recover(raw_word(cedar_pkg::CMD_SYNC, 0, 8'h7E), 0, cedar_pkg::ST_ERR_OPCODE);
+    for (int index = 0; index < 2; index++) doorbell_overrun();
+    for (int index = 0; index < 3; index++) begin
+      env.wait_cycles(50);
+      env.inject_stray();
+      cedar_cmd_dpi_count(CNT_PROTO, 1);
+    end
+    env.wait_cycles(50);
+    // Records dropped past the maximum while grant is withheld; the pending gap count preset
+    // while drops are pending, so the next record accepted carries a saturated count.
+    env.sram.withhold_until = 1'b1;
+    env.wait_periods(1000);
+    do begin
+      env.preset(PRESET_GAP, gap_preset, previous);
+      gap_tries++;
+      if (previous == 0) env.wait_periods(4);
+    end while (previous == 0 && gap_tries < 200);
+    if (previous == 0) fail("no drop pending during the grant withholding");
+    sb.gap_bias = longint'(gap_preset) - longint'(previous);
+    env.wait_periods(500);
+    env.sram.withhold_until = 1'b0;
+    env.wait_periods(1500);
+    for (int round = 0; round < 2; round++) begin
+      pc.status_cmd(reply);
+      samples = {reply.words[2][15:0], reply.words[1]};
+      $display(
+          "saturate: status %0d: samples %012h records %08h dropped %08h blocks %08h errors %08h overruns %08h protocol %08h state %0h",
+          round, samples, reply.words[3], reply.words[4], reply.words[5], reply.words[6],
+          reply.words[7], reply.words[8], reply.words[9]);
+      if (samples != MAX48) fail($sformatf("sample counter %012h, not at its maximum", samples));
+      for (int index = 3; index <= 8; index++)
+      if (reply.words[index] != MAX32)
+        fail($sformatf("status word %0d is %08h, not at its maximum", index, reply.words[index]));
+      // One more event of each kind the bench makes, then the same maxima again.
+      send_and_recover(raw_word(8'h5A, 0, cedar_pkg::OP_STATUS), 0, cedar_pkg::ST_ERR_SYNC);
+      env.inject_stray();
+      cedar_cmd_dpi_count(CNT_PROTO, 1);
+      env.wait_periods(400);
+    end
+    stop_off();
+    env.grant_always();
+    env.finish(name);
+    $display(
+        "saturate: 32-bit counters (records, dropped, blocks, command errors, overruns, protocol errors) and the 48-bit sample counter preset below their maxima, passed them and read back at the maximum twice (target: saturate, never wrap)");
+    $display(
+        "saturate: pending gap count preset to %04h with %0d drops pending (assertions off for %0d clock edges after it); largest gap count of a record %04h (target ffff), blocks with the drop flag %0d, records matched %0d, dropped %0d",
+        gap_preset, previous, assert_off_cycles, sb.max_record_gap, sb.drop_flag_blocks,
+        sb.records_matched, sb.records_dropped);
+    if (sb.max_record_gap != MAX16) fail("no record carried the saturated gap count");
+  endtask
+
+  // One doorbell overrun: an SPI frame runs, a second doorbell is held, a third is ignored.
+  task doorbell_overrun();
+    top_reply first;
+    top_reply held;
+    bit [31:0] words[$];
+    words.push_back({8'h00, cfg.presel_clk, 1'b0, 7'h12, 8'h34});
+    first = pc.prepare(pc.command_word(cedar_pkg::OP_SPI, 1), words);
+    sb.hold();
+    pc.mark_doorbell(first);
+    pc.ring_doorbell(1'b1);
+    while (env.spi_pins.cs_n !== 1'b0) env.wait_cycles(1);
+    words.delete();
+    words.push_back(rng.next32());
+    held = pc.prepare(pc.command_word(cedar_pkg::OP_ECHO, 1), words);
+    pc.ring_doorbell(1'b1);
+    pc.ring_doorbell(1'b0);
+    if (env.spi_pins.cs_n !== 1'b0) fail("test error: the SPI frame ended before the overrun");
+    cedar_cmd_dpi_count(5, 1);
+    pc.wait_reply(first);
+    pc.check_reply(first, 1'b0);
+    pc.mark_doorbell(held);
+    pc.wait_reply(held);
+    pc.check_reply(held, 1'b0);
+    sb.release_hold();
+  endtask
+
+  // --- record rate ---------------------------------------------------------------------------
+  // Every channel pulses in the same sample period, in bursts P periods apart, at the rates the
+  // specification's record-rate section gives for this configuration: P = ceil(channels /
+  // 1.975) for as long as the test runs (the writer keeps up), and closer bursts (five periods
+  // apart, and the merge's limit of NDP periods at depth 8 or NDP + 1 at depth 4) for 90% of
+  // the bursts staging absorbs, S / (channels / P - 1.975) periods. Each burst must give one
+  // period with a record from every channel, every record kept and bit-exact.
+  task test_record_rate();
+    localparam int unsigned QUIET_PERIODS = 400;
+    int unsigned ndp = (cfg.channels + cedar_pkg::SLOTS_PER_DP - 1) / cedar_pkg::SLOTS_PER_DP;
+    int unsigned sustain = (cfg.channels * 1000 + 1974) / 1975;
+    int unsigned merge_limit = cfg.merge_fifo_depth >= 8 ? ndp : ndp + 1;
+    int unsigned sustained_bursts = 150;
+    int unsigned spacing[$];
+    int unsigned bursts[$];
+    int unsigned total = 0;
+    longint unsigned start;
+    top_reply reply;
+    void'($value$plusargs("bursts=%d", sustained_bursts));
+    spacing.push_back(sustain);
+    bursts.push_back(sustained_bursts);
+    if (5 < sustain && 5 > merge_limit) add_rate_phase(5, spacing, bursts);
+    if (merge_limit < sustain) add_rate_phase(merge_limit, spacing, bursts);
+    env.watchdog_limit = 500_000;
+    setup_channels(16'h0000, 0, 100, 100);
+    // Sections that follow the input within a sample, so that a pulse of two samples gives its
+    // record two periods after it starts and bursts four periods apart stay apart.
+    for (int ch = 0; ch < int'(cfg.channels); ch++) begin
+      pc.coef_cmd(ch, 32'hFFFF, 32'hFFFF, 32'd250, reply);
+      expect_status(reply, cedar_pkg::ST_OK);
+    end
+    source.set_rate_all(0);
+    env.wait_periods(100);
+    run_on();
+    start = sb.captures + 20;
+    foreach (spacing[phase]) begin
+      for (int burst = 0; burst < int'(bursts[phase]); burst++) begin
+        int amp = rng.range(1500, 9000);
+        for (int ch = 0; ch < int'(cfg.channels); ch++)
+        source.add_pulse(start + longint'(burst) * spacing[phase], ch, amp, 1, 1);
+      end
+      start += longint'(bursts[phase]) * spacing[phase] + QUIET_PERIODS;
+      total += bursts[phase];
+    end
+    env.wait_periods(int'(start - sb.captures));
+    stop_off();
+    env.finish(name);
+    foreach (spacing[phase])
+      $display(
+          "record_rate: %0d bursts of a record on each of %0d channels in one sample period, %0d periods apart (%0.2f records per period)",
+          bursts[phase],
+          cfg.channels,
+          spacing[phase],
+          real'(cfg.channels) / real'(spacing[phase])
+      );
+    $display(
+        "record_rate: specification: the writer keeps up at %0d periods apart, the merge passes bursts %0d apart (depth %0d), staging absorbs the rest; periods with a record from every channel %0d of %0d bursts, records %0d of %0d bit-exact, dropped %0d (target 0)",
+        sustain, merge_limit, cfg.merge_fifo_depth, sb.full_periods, total, sb.records_matched,
+        sb.records_emitted, sb.records_dropped);
+    if (sb.full_periods != total)
+      fail($sformatf(
+           "%0d periods with a record from every channel, %0d bursts", sb.full_periods, total));
+    if (sb.records_dropped != 0 || sb.records_matched != sb.records_emitted)
+      fail("records dropped in the bursts");
+  endtask
+
+  // Bursts period apart for 90% of the time staging absorbs them (record rate section).
+  function void add_rate_phase(int unsigned period, ref int unsigned spacing[$],
+                               ref int unsigned bursts[$]);
+    real absorb = real'(cfg.staging_depth) / (real'(cfg.channels) / real'(period) - 1.975);
+    spacing.push_back(period);
+    bursts.push_back(int'($floor(0.9 * absorb / real'(period))));
+  endfunction
+
+  // --- a large ring through its wrap with a slow consumer ------------------------------------
+  // A stream fills the whole ring (the writer then polls), a consumer that releases each block
+  // tens of thousands of cycles after its exposure takes it past two wraps, and event blocks
+  // follow in the reused slots; every block is checked against the block model at its slot.
+  task test_ring_wrap();
+    int unsigned ring = cfg.ring_blocks;
+    int unsigned target = 2 * ring + ring / 2;
+    int unsigned polls_held;
+    int unsigned polls_slow;
+    int unsigned stream_end;
+    top_reply reply;
+    env.watchdog_limit = 3_000_000;
+    setup_channels(16'h0000, 2, 400, 6000);
+    source.set_rate_all(0);
+    env.consumer.hold = 1'b1;
+    pc.stream_cmd(0, reply);
+    expect_status(reply, cedar_pkg::ST_OK);
+    env.wait_blocks(ring, ring * 1100 + 20_000);
+    polls_held = env.consumer.consumer_reads.size();
+    env.wait_cycles(2000 + 8 * int'(cfg.poll_interval));
+    if (env.consumer.exposed != ring) fail("a block was exposed with the ring full");
+    pc.status_cmd(reply);
+    if (!reply.words[9][cedar_pkg::STATE_RING_FULL]) fail("ring-full state bit not set");
+    polls_held = env.consumer.consumer_reads.size() - polls_held;
+    polls_slow = env.consumer.consumer_reads.size();
+    env.consumer.delay_min = ring * 700;
+    env.consumer.delay_max = ring * 1400;
+    env.consumer.hold = 1'b0;
+    env.wait_blocks(target, target * 3000 + 300_000);
+    stop_off();
+    stream_end = env.consumer.exposed;
+    polls_slow = env.consumer.consumer_reads.size() - polls_slow;
+    // Event blocks once the slow consumer has released every slot.
+    env.consumer.delay_min = 0;
+    env.consumer.delay_max = 64;
+    while (env.consumer.consumed != env.consumer.exposed) env.wait_cycles(100);
+    source.rise_max = 3;
+    source.fall_min = 2;
+    source.fall_max = 5;
+    source.gap_min  = 2;
+    source.set_rate_all(20000);
+    run_on();
+    env.wait_blocks(stream_end + 4, 400_000);
+    stop_off();
+    source.set_rate_all(0);
+    env.finish(name);
+    $display(
+        "ring_wrap: ring of %0d blocks: %0d stream blocks (%0d wraps), %0d event blocks after them; consumer-index polls %0d with the ring held full, %0d under the slow consumer; every block at its slot and bit-exact (%0d checked)",
+        ring, sb.stream_blocks, sb.stream_blocks / ring, sb.event_blocks, polls_held, polls_slow,
+        sb.blocks_checked);
+    if (sb.stream_blocks < target || sb.event_blocks < 4) fail("the ring did not wrap twice");
+    if (polls_slow == 0) fail("the slow consumer never left the ring full");
+  endtask
+  // --- register access through the decoder ---------------------------------------------------
+  // With records flowing: each block's identity, writes read back with the slave answering
+  // after 0 .. 12 access cycles, slave errors (read-only and unmapped registers, nothing
+  // changed), block numbers the decoder does not have, no answer (timeout) with the chip
+  // working on, a late ready ignored, and reset in operation during a transfer.
+  task test_reg();
+    localparam int unsigned RW_FIRST = cedar_reg_slave_model::RW_HIGH_FIRST;
+    localparam int unsigned RW_LAST = cedar_reg_slave_model::RW_HIGH_LAST;
+    top_reply reply;
+    int unsigned blocks = env.slaves.size();
+    int unsigned late_before;
+    int unsigned resets_before;
+    env.watchdog_limit = 800_000;
+    setup_channels(16'h0F0F, 2, 200, 6000);
+    resets_before = env.resets;
+    source.set_rate_all(3000);
+    env.wait_periods(100);
+    run_on();
+    foreach (env.slaves[block]) begin
+      env.slaves[block].wait_min = 0;
+      env.slaves[block].wait_max = 3;
+      pc.reg_cmd(1'b0, 4'(block), 8'h00, rng.next32(), reply);
+      expect_status(reply, cedar_pkg::ST_OK);
+      if (reply.words[1] != {
+              cedar_pkg::BLOCK_ID_MAGIC, env.slaves[block].block_type, cedar_pkg::BLOCK_VERSION_1_0
+          })
+        fail($sformatf("block %0d identity %08h", block, reply.words[1]));
+    end
+    for (int round = 0; round < 18; round++) begin
+      int block = round % int'(blocks);
+      bit [7:0] addr = 8'(rng.range(RW_FIRST, RW_LAST));
+      bit [31:0] data = rng.next32();
+      env.slaves[block].wait_min = rng.range(0, 12);
+      env.slaves[block].wait_max = env.slaves[block].wait_min;
+      pc.reg_cmd(1'b1, 4'(block), addr, data, reply);
+      expect_status(reply, cedar_pkg::ST_OK);
+      pc.reg_cmd(1'b0, 4'(block), addr, rng.next32(), reply);
+      expect_status(reply, cedar_pkg::ST_OK);
+      if (reply.words[1] != data)
+        fail($sformatf(
+             "block %0d register %02h read %08h, written %08h", block, addr, reply.words[1], data));
+    end
+    // Slave errors change nothing.
+    for (int round = 0; round < 6; round++) begin
+      int block = rng.range(0, int'(blocks) - 1);
+      bit [7:0] addr = round % 2 == 0 ? 8'(rng.range(16, 19)) : 8'(rng.range(64, 255));
+      bit [31:0] keep = env.slaves[block].value(addr);
+      // A write to a read-only register, or any access to an unmapped one.
+      pc.reg_cmd(round % 2 == 0 || round % 3 != 2, 4'(block), addr, rng.next32(), reply);
+      expect_status(reply, cedar_pkg::ST_REG_SLVERR);
+      if (env.slaves[block].value(addr) != keep) fail("a refused write changed a register");
+    end
+    // Block numbers beyond the decoder: its own slave error, no slave sees the transfer.
+    for (int block = int'(blocks); block < 16; block += 4) begin
+      pc.reg_cmd(block % 2 == 0, 4'(block), 8'h00, rng.next32(), reply);
+      expect_status(reply, cedar_pkg::ST_REG_SLVERR);
+    end
+    // No answer: timeout, and everything works on.
+    env.slaves[1].never_answer = 1'b1;
+    pc.reg_cmd(1'b0, 4'd1, 8'h00, rng.next32(), reply);
+    expect_status(reply, cedar_pkg::ST_REG_TIMEOUT);
+    pc.reg_cmd(1'b1, 4'd1, 8'(RW_FIRST), rng.next32(), reply);
+    expect_status(reply, cedar_pkg::ST_REG_TIMEOUT);
+    pc.reg_cmd(1'b0, 4'd0, 8'h00, rng.next32(), reply);
+    expect_status(reply, cedar_pkg::ST_OK);
+    env.slaves[1].never_answer = 1'b0;
+    pc.reg_cmd(1'b0, 4'd1, 8'h00, rng.next32(), reply);
+    expect_status(reply, cedar_pkg::ST_OK);
+    // A ready after the chip gave up is ignored.
+    late_before = env.slaves[2].late_readies;
+    for (int round = 0; round < 3; round++) begin
+      env.slaves[2].wait_min = cedar_pkg::REG_TIMEOUT_CYCLES + 2;
+      env.slaves[2].wait_max = cedar_pkg::REG_TIMEOUT_CYCLES + 30;
+      env.slaves[2].late_ready_delay = round + 1;
+      pc.reg_cmd(1'b1, 4'd2, 8'(RW_FIRST + round), rng.next32(), reply);
+      expect_status(reply, cedar_pkg::ST_REG_TIMEOUT);
+      env.slaves[2].wait_min = 0;
+      env.slaves[2].wait_max = 2;
+      env.slaves[2].late_ready_delay = 0;
+      pc.reg_cmd(1'b0, 4'd2, 8'(RW_FIRST + round), rng.next32(), reply);
+      expect_status(reply, cedar_pkg::ST_OK);
+    end
+    if (env.slaves[2].late_readies - late_before != 3) fail("test error: no late ready given");
+    // Reset in operation while a transfer waits for ready.
+    begin
+      bit done = 1'b0;
+      env.slaves[0].never_answer = 1'b1;
+      fork
+        begin
+          top_reply lost;
+          pc.reg_cmd(1'b0, 4'd0, 8'h01, rng.next32(), lost);
+          if (!lost.aborted) fail("the register command was not interrupted by the reset");
+          done = 1'b1;
+        end
+      join_none
+      while (!env.slaves[0].busy()) env.wait_cycles(1);
+      env.wait_cycles(rng.range(1, 40));
+      env.reset_chip(rng.range(3, 20));
+      while (!done) env.wait_cycles(1);
+      env.slaves[0].never_answer = 1'b0;
+      pc.status_cmd(reply);
+      if (reply.words[6] != 0) fail("command-error counter not reset");
+      pc.reg_cmd(1'b0, 4'd0, 8'h00, rng.next32(), reply);
+      expect_status(reply, cedar_pkg::ST_OK);
+      run_on();
+      env.wait_periods(300);
+    end
+    stop_off();
+    env.finish(name);
+    $display(
+        "reg: %0d register transfers checked (slave errors %0d, timeouts %0d), %0d accesses beyond the decoder's %0d blocks answered by it, %0d late readies ignored, %0d reset in a transfer; records %0d bit-exact meanwhile",
+        pc.reg_transfers, pc.reg_slverrs, pc.reg_timeouts, pc.reg_decoder_errors, blocks,
+        env.slaves[2].late_readies - late_before, env.resets - resets_before,
+        sb.total_matched + sb.records_matched);
   endtask
 endclass

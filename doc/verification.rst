@@ -115,6 +115,7 @@ cover point                             hit when                                
 ``cov_op_stop``
 ``cov_op_status``
 ``cov_op_chan_cfg``
+``cov_op_reg``
 ``cov_st_err_opcode``                   a reply header with each error status is granted   cmd, top
 ``cov_st_err_sync``
 ``cov_st_err_length``
@@ -122,6 +123,8 @@ cover point                             hit when                                
 ``cov_st_refused_device``
 ``cov_st_refused_channel``
 ``cov_st_refused_busy``
+``cov_st_reg_slverr``
+``cov_st_reg_timeout``
 ``cov_echo_len_0``                      an echo reply with 0 and with 15 payload words     cmd, top
 ``cov_echo_len_15``
 ``cov_refused_spi_device``              a SPI command with a preselection byte of no       cmd, top
@@ -187,6 +190,10 @@ cover point                             hit when                                
 ``cov_top_grant_withheld_staging_full`` a memory request waiting for its grant while       top
                                         staging is full
 ``cov_top_reset_running``               reset at the pin during a run                      top
+``cov_reg_read``                        a read and a write answered by a slave through     top
+``cov_reg_write``                       the register decoder; a slave error; an access to
+``cov_reg_slave_error``                 a block number beyond the decoder
+``cov_reg_unmapped_block``
 ======================================= ================================================== ====================
 
 Mutation testing

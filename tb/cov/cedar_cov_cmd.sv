@@ -52,6 +52,8 @@ module cedar_cov_cmd (
   cov_op_chan_cfg :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       answered_ok && cmd_i.opcode == OP_CHAN_CFG);
+  cov_op_reg :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) answered_ok && cmd_i.opcode == OP_REG);
 
   cov_st_err_opcode :
   cover property (@(posedge clk_i) disable iff (!rst_ni) answered(ST_ERR_OPCODE));
@@ -67,6 +69,10 @@ module cedar_cov_cmd (
   cover property (@(posedge clk_i) disable iff (!rst_ni) answered(ST_REFUSED_CHANNEL));
   cov_st_refused_busy :
   cover property (@(posedge clk_i) disable iff (!rst_ni) answered(ST_REFUSED_BUSY));
+  cov_st_reg_slverr :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) answered(ST_REG_SLVERR));
+  cov_st_reg_timeout :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) answered(ST_REG_TIMEOUT));
 
   cov_echo_len_0 :
   cover property (@(posedge clk_i) disable iff (!rst_ni)

@@ -8,3 +8,4 @@ tb/cov/cedar_cov_merge.sv
 tb/cov/cedar_cov_writer.sv
 tb/cov/cedar_cov_arb.sv
 tb/cov/cedar_cov_feed.sv
+tb/cov/cedar_cov_reg.sv

@@ -12,3 +12,4 @@ tb/writer_words/tb_writer_words.sv
 model/cedar_block_model.c
 model/dpi/cedar_block_dpi.c
 tb/writer_words_max/tb_writer_words_max.sv
+-f tb/cov/writer_words.f

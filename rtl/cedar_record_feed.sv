@@ -328,4 +328,13 @@ module cedar_record_feed (
                    chk_popped_q == chk_dropped_q + chk_offered_q + 32'(buf_count_q))
   else $error("cedar_record_feed: a record popped from staging was lost or counted twice");
 
+  // The gap FIFO is popped exactly for a popped gap-flagged record, and a drop is counted here
+  // only for a record popped in the same cycle.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   gap_pop_o == (stg_pop_o && stg_data_i.flags[cedar_pkg::FLAG_GAP]))
+  else $error("cedar_record_feed: gap FIFO popped without its gap-flagged record");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   32'(drop_inc_o) == 32'(merge_drop_inc_i) + 32'(drop) && (!drop || stg_pop_o))
+  else $error("cedar_record_feed: drop counted without a popped record");
+
 endmodule

@@ -464,4 +464,19 @@ module cedar_record_merge #(
                    chk_sel_period != chk_period_q)
   else $error("cedar_record_merge: record forwarded before its period completed");
 
+  // A record accepted into staging carries the gap flag exactly when drops were counted since
+  // the previous accepted record (drops in the cycle of an accepted record count towards the
+  // next one).
+  logic chk_drop_since_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_drop_since_q <= 1'b0;
+    end else begin
+      chk_drop_since_q <= (chk_drop_since_q && !stg_wr_valid_o) || drop_inc_o != '0;
+    end
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   stg_wr_valid_o |-> stg_wr_data_o.flags[cedar_pkg::FLAG_GAP] == chk_drop_since_q)
+  else $error("cedar_record_merge: gap flag does not mark the first record after drops");
+
 endmodule

@@ -1,6 +1,7 @@
 // fv_channel_dp_dut: cedar_channel_dp as datapath 0 of four channels, read without its
 // assertions. Shows the harness each slot's shadow set, the apply marker and slot at every
-// stage input, and every stage's active copies, packed per slot, and the marker leaving the last stage.
+// stage input, every stage's active copies, packed per slot, and the marker leaving the last
+// stage.
 `default_nettype none
 
 module fv_channel_dp_dut

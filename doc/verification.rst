@@ -212,3 +212,117 @@ counts as caught only when its test fails; a build error or a wall-clock time-ou
 catch (the bench's own cycle watchdog is). A fault that survives gets a new test, or an
 equivalence proof with ``eqy`` kept beside the table; at most two are waived, each with its
 reason in the table.
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs in ``formal/<unit>/``. Each has a harness module
+around the unit, an ``.sby`` file, and for most units a small wrapper that fixes the unit's
+configuration. Yosys reads the unit through ``read_slang`` without its own assertions (its
+concurrent SVA is for Verilator), then the harness with its ``assume`` and ``assert``
+statements, each an immediate assertion of one expression. The harness drives every input
+freely except where this specification constrains it (listed per harness below), assumes reset
+in the first cycle only, so reset may come again at any time, and checks the unit mostly at its
+ports, with its own bookkeeping (counts of grants, words and edges, models of the reads in
+flight). Every proof is unbounded: ABC's PDR, or k-induction (``smtbmc`` with Boolector) where
+helper invariants tie the unit's registers to the harness's counts. A task counts only with
+SymbiYosys's status PASS; FAIL, UNKNOWN, ERROR, a time-out or a missing status fails the
+target, and so does a missing tool.
+
+Each proved property is also concurrent SVA in the unit, run in every simulation test; the
+table names the assertion by its message.
+
+================================ ============= ============================================= ====================== ============
+property                         unit          SVA in the unit (message)                     harness                mode
+================================ ============= ============================================= ====================== ============
+SDIO output enable low for the   SPI master    SDIO driven after the instruction byte of a   ``spi_master``         PDR
+whole read data phase, and                     read; SDIO driven in the read data phase;
+outside frames                                 SDIO driven outside a frame
+a frame is exactly 24 SCLK       SPI master    frame without exactly 24 SCLK periods; SCLK   ``spi_master``         PDR
+periods inside one chip-select                 toggled with chip select high; SCLK high
+assertion                                      outside a frame; more than 24 SCLK periods in
+                                               one frame
+a busy shadow bank never changes channel       shadow bank changed while a switch was in     ``channel_dp``         PDR
+                                 datapath      flight                                        task switch_0..3
+an active coefficient (every     baseline, IIR configuration, coefficient, threshold or      ``channel_dp``         PDR
+stage) changes only as its       section, peak enable switched off a sample boundary         task switch_0..3
+slot's apply marker enters the   detector
+stage
+as the marker leaves, every      channel       stages hold a mix of coefficient sets after a ``channel_dp``         PDR
+stage holds the shadow set (no   datapath      switch                                        task mix_0..3
+mix)
+level and full/empty flags       staging FIFO  level does not follow the writes and pops     ``staging_fifo``       PDR
+follow the records stored and                  taken; full flag (empty flag, head valid)
+popped; a write while full and a               disagrees with occupancy; occupancy beyond
+pop while empty change nothing                 capacity
+no staging write while full      record merge  staging written while full                    ``record_merge``       PDR
+the gap flag on exactly the      record merge  gap flag does not mark the first record after ``record_merge``       PDR
+first record after drops                       drops
+staging popped only while valid  record feed   staging popped while empty                    ``record_feed``        PDR
+the gap FIFO popped exactly for  record feed   gap FIFO popped without its gap-flagged       ``record_feed``        PDR
+a popped gap-flagged record; one               record; drop counted without a popped record
+drop per record dropped
+every block write inside the     block writer  block write outside the current ring slot     ``block_writer``       k-induction,
+current ring slot                                                                                                   depth 3
+payload before the header, in    block writer  payload word beyond the block or after the    ``block_writer``       k-induction,
+order; header words only after                 header; header word before the payload or                            depth 3
+the last payload word                          written twice
+producer index only after every  block writer  producer index written before the whole block ``block_writer``       k-induction,
+payload and header word was                    was granted                                                          depth 3
+granted
+a block opens only on a free     block writer  block opened on a slot that is not free       ``block_writer``       k-induction,
+slot                                                                                                                depth 3
+exposure and interrupt follow    block writer  block exposed without a granted producer      ``block_writer``       k-induction,
+the granted producer-index write               write; block interrupt without an exposure                           depth 3
+a request and its fields stable  memory        master changed its request before the grant;  ``mem_arbiter``        PDR
+until granted; no master switch  arbiter       master switched while its request waited for
+while a request waits                          the grant
+every read response to the       memory        read data routed to the wrong master          ``mem_arbiter``        PDR
+master that issued the read      arbiter
+outstanding reads never exceed   memory        more reads outstanding than MAX_READS; read   ``mem_arbiter``        PDR
+the limit                        arbiter       presented at the read limit
+a stray response is flagged (and memory        stray read data not reported; stray read data ``mem_arbiter``        PDR
+passed to no master)             arbiter       passed to a master
+reply payload words in order     command       reply payload written out of order            ``cmd_ctrl``           PDR
+                                 controller                                                  task payload
+the reply header after every     command       reply header before its payload               ``cmd_ctrl``           PDR
+reply payload word               controller                                                  task header
+the reply interrupt only after   command       reply interrupt without a header write        ``cmd_ctrl``           PDR
+the header is granted            controller                                                  task irq
+================================ ============= ============================================= ====================== ============
+
+Parameters and constraints, per harness. The properties above do not depend on the sizes
+chosen.
+
+* ``spi_master``: ``sclk_div`` 8, the shortest the SDIO synchronizer allows (the division only
+  stretches each SCLK level); a start only while not busy.
+* ``channel_dp``: datapath 0 of four channels (every slot present); the capture schedule (from
+  reset, slot 0 first, then one slot per cycle without a stop); bank writes for this datapath's
+  channels, busy or not (the datapath refuses a write to a busy bank). One check of one slot per
+  task: the slots are handled alike, and one slot per run keeps the others' data out of the
+  proof.
+* ``staging_fifo``: depth 128, the smallest allowed; the RAM macros are black boxes (their read
+  data free), as occupancy does not depend on the data. Writes and pops free, even while full
+  or empty.
+* ``record_merge``: two datapaths, merge FIFOs of four; the datapaths' slot schedule and records
+  only with a tick; gap counts popped only when one is queued; staging's full flag free.
+* ``record_feed``: staging's head held until popped; the writer takes a word only when one is
+  offered; at most five merge drops a cycle.
+* ``block_writer``: cedar_daq's writer settings with a two-block ring (the slot wraps), poll
+  interval 2, interrupt pulse 3, flush timeout 5; the record source holds an offer until taken
+  and gives lengths 1 and 2; read data only for a read in flight. A block is 1024 words, beyond
+  any bounded search: the k-induction closes with helper invariants (asserted and proved with
+  the properties) that tie the writer's word index, producer and consumer indices, ring check
+  and interrupt counter to the harness's counts of granted words and exposed blocks.
+* ``mem_arbiter``: three masters, read limit two (below the tag FIFO's four, so the hold-back
+  acts); masters hold each request until granted. The unit's own one-expression assertions
+  (``FORMAL`` defined) are proved with the harness's.
+* ``cmd_ctrl``: one datapath (four channels), two reads in flight, a two-cycle reply pulse;
+  read data only for a read in flight; everything else free.
+
+Not proved formally: that the command controller runs one command at a time, counts every
+doorbell edge beyond the one held as an overrun, and returns to idle from every state with
+every response bounded (the harnesses did not close by PDR or k-induction within the time
+limit; the SVA for the first two runs in simulation), and the record merge's and feed's
+every-record-counted-once accounting (their SVA runs in simulation; an inductive proof needs an
+invariant of the merge's period queue, which is bounded only by its drain rate).

@@ -219,15 +219,19 @@ Formal proofs
 ``make formal`` runs the SymbiYosys proofs in ``formal/<unit>/``. Each has a harness module
 around the unit, an ``.sby`` file, and for most units a small wrapper that fixes the unit's
 configuration. Yosys reads the unit through ``read_slang`` without its own assertions (its
-concurrent SVA is for Verilator), then the harness with its ``assume`` and ``assert``
+concurrent SVA is for Verilator; the arbiter alone is read with ``FORMAL`` defined, which keeps
+its one-expression assertions), then the harness with its ``assume`` and ``assert``
 statements, each an immediate assertion of one expression. The harness drives every input
 freely except where this specification constrains it (listed per harness below), assumes reset
 in the first cycle only, so reset may come again at any time, and checks the unit mostly at its
 ports, with its own bookkeeping (counts of grants, words and edges, models of the reads in
 flight). Every proof is unbounded: ABC's PDR, or k-induction (``smtbmc`` with Boolector) where
 helper invariants tie the unit's registers to the harness's counts. A task counts only with
-SymbiYosys's status PASS; FAIL, UNKNOWN, ERROR, a time-out or a missing status fails the
-target, and so does a missing tool.
+SymbiYosys's status PASS; FAIL, UNKNOWN, ERROR, a time-out (15 minutes of wall-clock time per
+task, against a hang) or a missing status fails the target, and so does a missing tool.
+
+The 17 tasks take about 10 minutes of solver time; ``make formal`` runs up to four at a time
+(``FORMAL_JOBS``) and took 9 minutes 20 seconds on this machine while other jobs shared it.
 
 Each proved property is also concurrent SVA in the unit, run in every simulation test; the
 table names the assertion by its message.

@@ -23,7 +23,7 @@ formal-%: FORCE
 		>build/formal/$*.log 2>&1 || true; \
 	status=0; for task in $$tasks; do \
 		result=($$(cat build/formal/$*_$$task/status 2>/dev/null || echo NO-STATUS)); \
-		echo "formal: $* $$task $${result[0]} ($${result[2]:-?} s)"; \
+		echo "formal: $* $$task $${result[0]} ($${result[2]:-?} s of solver time)"; \
 		[[ $${result[0]} == PASS ]] || status=1; \
 	done; \
 	[[ $$status == 0 ]] || echo "formal: $* FAILED (log build/formal/$*.log)" >&2; \

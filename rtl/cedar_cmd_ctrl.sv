@@ -1118,11 +1118,12 @@ module cedar_cmd_ctrl
       check_cmd_q.length == ARGS_REG));
 
   // Every doorbell edge starts a command (its mailbox fetch is presented), waits as the one
-  // edge held, or is counted as an overrun, until the overrun counter saturates: edges less
-  // fetches less overruns (modulo 16) is the held edge. One expression over bookkeeping
-  // registers, for simulation and for the formal proof.
+  // edge held, or is an overrun, the event the overrun counter counts: edges less fetches less
+  // overruns (modulo 16) is the held edge. One expression over bookkeeping registers, for
+  // simulation and for the formal proof.
   logic [3:0] check_rises_q;
   logic [3:0] check_fetches_q;
+  logic [3:0] check_overruns_q;
   logic       check_doorbell_q;
   logic       check_fetch_start;
   logic [3:0] check_doorbell_left;
@@ -1130,22 +1131,24 @@ module cedar_cmd_ctrl
   assign check_fetch_start = mem_req_o.req && !mem_req_o.we && mem_req_o.addr == MAILBOX_BASE &&
       !check_waiting_q;
   assign check_doorbell_left = check_rises_q - check_fetches_q - 4'(check_fetch_start) -
-      overruns_q[3:0];
+      check_overruns_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       check_rises_q    <= '0;
       check_fetches_q  <= '0;
+      check_overruns_q <= '0;
       check_doorbell_q <= 1'b0;
     end else begin
       check_rises_q    <= check_rises_q + 4'(doorbell_i && !check_doorbell_q);
       check_fetches_q  <= check_fetches_q + 4'(check_fetch_start);
+      check_overruns_q <= check_overruns_q + 4'(doorbell_overrun);
       check_doorbell_q <= doorbell_i;
     end
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      overruns_q == '1 || check_doorbell_left == 4'(doorbell_held_q))
+      check_doorbell_left == 4'(doorbell_held_q))
   else $error("cedar_cmd_ctrl: doorbell edge neither started, held nor counted as an overrun");
 
 endmodule

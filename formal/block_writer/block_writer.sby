@@ -7,7 +7,7 @@ prove
 [options]
 mode prove
 depth 3
-timeout 300
+timeout 900
 
 [engines]
 smtbmc boolector

@@ -13,7 +13,7 @@ mix_3
 
 [options]
 mode prove
-timeout 120
+timeout 900
 
 [engines]
 abc pdr

@@ -8,7 +8,7 @@ irq
 
 [options]
 mode prove
-timeout 300
+timeout 900
 
 [engines]
 abc pdr

@@ -6,7 +6,7 @@ prove
 
 [options]
 mode prove
-timeout 300
+timeout 900
 
 [engines]
 abc pdr

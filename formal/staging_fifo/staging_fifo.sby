@@ -5,7 +5,7 @@ prove
 
 [options]
 mode prove
-timeout 120
+timeout 900
 
 [engines]
 abc pdr

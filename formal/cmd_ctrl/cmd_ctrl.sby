@@ -5,6 +5,8 @@
 payload
 header
 irq
+single
+doorbell
 
 [options]
 mode prove
@@ -18,6 +20,8 @@ read_slang --ignore-assertions cedar_pkg.sv cedar_cmd_ctrl.sv fv_cmd_ctrl_dut.sv
 payload: read_slang cedar_pkg.sv fv_cmd_ctrl.sv --top fv_cmd_ctrl -G CHECK=0
 header: read_slang cedar_pkg.sv fv_cmd_ctrl.sv --top fv_cmd_ctrl -G CHECK=1
 irq: read_slang cedar_pkg.sv fv_cmd_ctrl.sv --top fv_cmd_ctrl -G CHECK=2
+single: read_slang cedar_pkg.sv fv_cmd_ctrl.sv --top fv_cmd_ctrl -G CHECK=3
+doorbell: read_slang cedar_pkg.sv fv_cmd_ctrl.sv --top fv_cmd_ctrl -G CHECK=4
 prep -top fv_cmd_ctrl
 
 [files]

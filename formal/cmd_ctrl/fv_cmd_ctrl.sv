@@ -6,7 +6,8 @@ module fv_cmd_ctrl
   import cedar_pkg::*;
 #(
     // The check this run proves: 0 reply payload in order, 1 header after its payload, 2 reply
-    // interrupt after the header's grant.
+    // interrupt after the header's grant, 3 no mailbox fetch while a command is open, 4 every
+    // doorbell edge started, held or counted as an overrun.
     parameter int unsigned CHECK = 0
 ) (
     input logic                          clk_i,
@@ -48,42 +49,48 @@ module fv_cmd_ctrl
   logic                       stream_start;
   logic     [           31:0] stream_blocks;
   logic                       flush_req;
+  logic                       doorbell_held;
+  logic                       overrun;
+  logic                       idle;
 
   fv_cmd_ctrl_dut u_dut (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .mem_req_o        (mem_req),
-      .mem_rsp_i        (mem_rsp_i),
-      .reg_req_o        (reg_req),
-      .reg_rsp_i        (reg_rsp_i),
-      .doorbell_i       (doorbell_i),
-      .reply_irq_o      (reply_irq),
-      .spi_start_o      (spi_start),
-      .spi_frame_o      (spi_frame),
-      .spi_busy_i       (spi_busy_i),
-      .spi_done_i       (spi_done_i),
-      .spi_rdata_i      (spi_rdata_i),
-      .bank_wr_valid_o  (bank_wr_valid),
-      .bank_wr_o        (bank_wr),
-      .bank_busy_i      (bank_busy_i),
-      .bank_applied_i   (bank_applied_i),
-      .bank_applied_ts_i(bank_applied_ts_i),
-      .run_o            (run),
-      .capture_i        (capture_i),
-      .capture_ts_i     (capture_ts_i),
-      .capture_run_i    (capture_run_i),
-      .stream_start_o   (stream_start),
-      .stream_blocks_o  (stream_blocks),
-      .streaming_i      (streaming_i),
-      .flush_req_o      (flush_req),
-      .flush_done_i     (flush_done_i),
-      .ring_full_i      (ring_full_i),
-      .merge_empty_i    (merge_empty_i),
-      .sample_done_i    (sample_done_i),
-      .rec_emitted_i    (rec_emitted_i),
-      .drop_inc_i       (drop_inc_i),
-      .block_exposed_i  (block_exposed_i),
-      .proto_err_i      (proto_err_i)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .mem_req_o         (mem_req),
+      .mem_rsp_i         (mem_rsp_i),
+      .reg_req_o         (reg_req),
+      .reg_rsp_i         (reg_rsp_i),
+      .doorbell_i        (doorbell_i),
+      .reply_irq_o       (reply_irq),
+      .spi_start_o       (spi_start),
+      .spi_frame_o       (spi_frame),
+      .spi_busy_i        (spi_busy_i),
+      .spi_done_i        (spi_done_i),
+      .spi_rdata_i       (spi_rdata_i),
+      .bank_wr_valid_o   (bank_wr_valid),
+      .bank_wr_o         (bank_wr),
+      .bank_busy_i       (bank_busy_i),
+      .bank_applied_i    (bank_applied_i),
+      .bank_applied_ts_i (bank_applied_ts_i),
+      .run_o             (run),
+      .capture_i         (capture_i),
+      .capture_ts_i      (capture_ts_i),
+      .capture_run_i     (capture_run_i),
+      .stream_start_o    (stream_start),
+      .stream_blocks_o   (stream_blocks),
+      .streaming_i       (streaming_i),
+      .flush_req_o       (flush_req),
+      .flush_done_i      (flush_done_i),
+      .ring_full_i       (ring_full_i),
+      .merge_empty_i     (merge_empty_i),
+      .sample_done_i     (sample_done_i),
+      .rec_emitted_i     (rec_emitted_i),
+      .drop_inc_i        (drop_inc_i),
+      .block_exposed_i   (block_exposed_i),
+      .proto_err_i       (proto_err_i),
+      .doorbell_held_o   (doorbell_held),
+      .doorbell_overrun_o(overrun),
+      .idle_o            (idle)
   );
 
   // Reset in the first cycle; later resets may come at any time.
@@ -150,6 +157,26 @@ module fv_cmd_ctrl
     end
   end
 
+  // Doorbell edges not yet accounted for: each edge adds one, each mailbox fetch and each
+  // overrun event of the controller takes one away. Two bits, so one too many shows.
+  logic       doorbell_q;
+  logic       doorbell_rise;
+  logic [1:0] edges_left_q;
+  logic [1:0] edges_left;
+
+  assign doorbell_rise = doorbell_i && !doorbell_q;
+  assign edges_left = edges_left_q - 2'(fetch_start);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      doorbell_q   <= 1'b0;
+      edges_left_q <= '0;
+    end else begin
+      doorbell_q   <= doorbell_i;
+      edges_left_q <= edges_left + 2'(doorbell_rise) - 2'(overrun);
+    end
+  end
+
   // Environment: read data comes only for a read in flight.
   always_comb begin
     if (rst_ni && reads_q == '0) begin
@@ -167,7 +194,11 @@ module fv_cmd_ctrl
         // The header after every payload word was granted, saying how many there were.
         1: assert (!header_write || (open_q && header.length == 8'(payload_q)));
         // The reply interrupt rises only after the header write was granted.
-        default: assert (!(reply_irq && !irq_q) || header_granted_q);
+        2: assert (!(reply_irq && !irq_q) || header_granted_q);
+        // One command at a time: no mailbox fetch between a fetch and its reply header.
+        3: assert (!fetch_start || !open_q);
+        // Every edge started a command, is the one edge held, or was counted as an overrun.
+        default: assert (edges_left == 2'(doorbell_held));
       endcase
     end
   end

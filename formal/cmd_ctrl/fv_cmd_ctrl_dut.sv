@@ -1,5 +1,6 @@
 // fv_cmd_ctrl_dut: cedar_cmd_ctrl for one datapath (four channels), two reads in flight and a
-// two-cycle reply pulse, read without its assertions.
+// two-cycle reply pulse, read without its assertions. Also brings out, by hierarchical
+// reference, the doorbell's held flag and overrun event and whether the sequencer is idle.
 `default_nettype none
 
 module fv_cmd_ctrl_dut
@@ -38,7 +39,10 @@ module fv_cmd_ctrl_dut
     input  logic                          rec_emitted_i,
     input  logic       [             2:0] drop_inc_i,
     input  logic                          block_exposed_i,
-    input  logic                          proto_err_i
+    input  logic                          proto_err_i,
+    output logic                          doorbell_held_o,
+    output logic                          doorbell_overrun_o,
+    output logic                          idle_o
 );
 
   // One datapath is enough for the sequencing; a short pulse and two reads keep waits short.
@@ -89,6 +93,10 @@ module fv_cmd_ctrl_dut
       .block_exposed_i  (block_exposed_i),
       .proto_err_i      (proto_err_i)
   );
+
+  assign doorbell_held_o    = u_ctrl.doorbell_held_q;
+  assign doorbell_overrun_o = u_ctrl.doorbell_overrun;
+  assign idle_o             = u_ctrl.state_q == '0;  // S_IDLE, the first state
 
 endmodule
 

@@ -230,8 +230,11 @@ helper invariants tie the unit's registers to the harness's counts. A task count
 SymbiYosys's status PASS; FAIL, UNKNOWN, ERROR, a time-out (15 minutes of wall-clock time per
 task, against a hang) or a missing status fails the target, and so does a missing tool.
 
-The 17 tasks take about 10 minutes of solver time; ``make formal`` runs up to four at a time
-(``FORMAL_JOBS``) and took 9 minutes 20 seconds on this machine while other jobs shared it.
+The 19 tasks take about 13 minutes of solver time; ``make formal`` runs up to four at a time
+(``FORMAL_JOBS``). With the first 17 it took 9 minutes 20 seconds on this machine while other
+jobs shared it; the command controller's tasks single and doorbell add 56 and 120 seconds of
+solver time (measured on the shared machine under load), and its five tasks ran in 4 minutes
+35 seconds.
 
 Each proved property is also concurrent SVA in the unit, run in every simulation test; the
 table names the assertion by its message.
@@ -293,6 +296,12 @@ the reply header after every     command       reply header before its payload  
 reply payload word               controller                                                  task header
 the reply interrupt only after   command       reply interrupt without a header write        ``cmd_ctrl``           PDR
 the header is granted            controller                                                  task irq
+one command at a time: no        command       command fetched while another executes        ``cmd_ctrl``           PDR
+mailbox fetch between a fetch    controller                                                  task single
+and its reply header
+every doorbell edge starts a     command       doorbell edge neither started, held nor       ``cmd_ctrl``           PDR
+command, is the one edge held,   controller    counted as an overrun                         task doorbell
+or is an overrun event
 ================================ ============= ============================================= ====================== ============
 
 Parameters and constraints, per harness. The properties above do not depend on the sizes
@@ -322,11 +331,38 @@ chosen.
   acts); masters hold each request until granted. The unit's own one-expression assertions
   (``FORMAL`` defined) are proved with the harness's.
 * ``cmd_ctrl``: one datapath (four channels), two reads in flight, a two-cycle reply pulse;
-  read data only for a read in flight; everything else free.
+  read data only for a read in flight; everything else free. Tasks single and doorbell count
+  doorbell edges in the harness and read the controller's held flag and overrun event (the
+  event its overrun counter counts) through the wrapper: edges less fetches less overrun
+  events, in two bits so one edge too many shows, equals the held flag.
 
-Not proved formally: that the command controller runs one command at a time, counts every
-doorbell edge beyond the one held as an overrun, and returns to idle from every state with
-every response bounded (the harnesses did not close by PDR or k-induction within the time
-limit; the SVA for the first two runs in simulation), and the record merge's and feed's
-every-record-counted-once accounting (their SVA runs in simulation; an inductive proof needs an
-invariant of the merge's period queue, which is bounded only by its drain rate).
+Not proved formally:
+
+* that the command controller returns to idle from every state within a bound B with every
+  awaited response bounded. A harness counted the cycles out of idle against B with the
+  environment answering within stated bounds: a grant within G = 2 cycles of a request's
+  presentation, read data at least every L = 2 cycles while reads are in flight, the SPI
+  master busy only in a frame the controller started and done within S = 208 cycles of the
+  start (one frame at ``sclk_div`` 8, 50 half periods of 4 cycles, and 8 cycles for start and
+  done), a bank busy at most and ``bank_applied`` within 32 cycles (``DP_LATENCY`` and two
+  sample periods), a capture report every sample period carrying the run flag, the record
+  merge empty again within 16 cycles, ``flush_done`` within 64 cycles of the request. B
+  follows from the commands specification: each command takes the fetch (G + L), validation
+  (1), its argument reads (at most G + L each), dispatch (1), its own waits, the reply start
+  (1), G per reply word and the header, and the two-cycle interrupt; the longest is the SPI
+  read, 4G + 2L + S + 8 = 228 cycles (stop 129, echo of 15 words 32G + 16L + 5 = 101,
+  register read 86, coefficient 96, status 31), so B = 229. Neither PDR nor a bounded check
+  closed: ABC's PDR had not converged within the 15-minute limit, and ABC's BMC (depth 250
+  asked) did not finish depth 231, about the first depth at which the counter could reach B,
+  within the limit (with S = 16 and merge and flush bounds of 8 and 16, B = 102, it did not
+  finish depth 104). A proof needs helper invariants that bound the counter by each state's
+  elapsed-time budget (a ranking of the sequencer, with the argument reads' progress and each
+  wait counter), for k-induction.
+* the record merge's and feed's every-record-counted-once accounting (their SVA runs in
+  simulation). For the merge, records in less records written to staging less records
+  dropped equals the records in its FIFOs and output register; PDR did not converge on it,
+  as the count holds only while the period queue's counts match the FIFOs' contents and the
+  queue never overflows, which the design sizes from the drain rate (one record a cycle, one
+  period completing every four cycles: NDP * depth / 4 + 1 periods waiting at most), not from
+  any one register; an inductive proof needs that invariant written over the queue's live
+  entries.

@@ -352,9 +352,10 @@ Not proved formally:
   (1), G per reply word and the header, and the two-cycle interrupt; the longest is the SPI
   read, 4G + 2L + S + 8 = 228 cycles (stop 129, echo of 15 words 32G + 16L + 5 = 101,
   register read 86, coefficient 96, status 31), so B = 229. Neither PDR nor a bounded check
-  closed: ABC's PDR had not converged within the 15-minute limit, and ABC's BMC (depth 250
-  asked) did not finish depth 231, about the first depth at which the counter could reach B,
-  within the limit (with S = 16 and merge and flush bounds of 8 and 16, B = 102, it did not
+  closed: ABC's PDR had not converged after 15 minutes of wall-clock time (frame 230, 6
+  minutes of its own time on the shared machine under load), and ABC's BMC (depth 250 asked)
+  did not finish depth 231, about the first depth at which the counter could reach B, in 15
+  minutes (with S = 16 and merge and flush bounds of 8 and 16, B = 102, it did not
   finish depth 104). A proof needs helper invariants that bound the counter by each state's
   elapsed-time budget (a ranking of the sequencer, with the argument reads' progress and each
   wait counter), for k-induction.

@@ -5,7 +5,10 @@
 
 module fv_record_feed
   import cedar_pkg::*;
-(
+#(
+    // The checks this run proves: 0 pops and drop count, 1 every popped record counted once.
+    parameter int unsigned CHECK = 0
+) (
     input logic                         clk_i,
     input logic                         rst_ni,
     input logic                         stg_valid_i,
@@ -27,6 +30,7 @@ module fv_record_feed
   logic       [  REC_LEN_W-1:0] rec_len;
   timestamp_t                   rec_ts;
   logic       [GAP_COUNT_W-1:0] rec_drops;
+  logic       [            2:0] held;
 
   fv_record_feed_dut u_dut (
       .clk_i           (clk_i),
@@ -47,7 +51,8 @@ module fv_record_feed
       .rec_len_o       (rec_len),
       .rec_ts_o        (rec_ts),
       .rec_drops_o     (rec_drops),
-      .rec_ready_i     (rec_ready_i)
+      .rec_ready_i     (rec_ready_i),
+      .held_o          (held)
   );
 
   // Reset in the first cycle; later resets may come at any time.
@@ -91,8 +96,26 @@ module fv_record_feed
     end
   end
 
+  // Records popped from staging less records dropped here less records handed to the writer
+  // (the second word of a two-word record taken): what the feed holds.
+  logic [2:0] left_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      left_q <= '0;
+    end else begin
+      left_q <= left_q + 3'(stg_pop) - feed_drop - 3'(rec_valid && rec_ready_i && !rec_first);
+    end
+  end
+
   always_comb begin
-    if (rst_ni) begin
+    if (rst_ni && CHECK == 1) begin
+      // Every popped record is dropped and counted, handed on, or held, exactly once.
+      assert (left_q == held);
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && CHECK == 0) begin
       // Staging is popped only while its head is valid, and the gap FIFO only for a
       // gap-flagged record.
       assert (!stg_pop || stg_valid_i);

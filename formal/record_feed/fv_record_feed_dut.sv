@@ -22,7 +22,8 @@ module fv_record_feed_dut
     output logic       [  REC_LEN_W-1:0] rec_len_o,
     output timestamp_t                   rec_ts_o,
     output logic       [GAP_COUNT_W-1:0] rec_drops_o,
-    input  logic                         rec_ready_i
+    input  logic                         rec_ready_i,
+    output logic       [            2:0] held_o
 );
 
   cedar_record_feed u_feed (
@@ -46,6 +47,9 @@ module fv_record_feed_dut
       .rec_drops_o     (rec_drops_o),
       .rec_ready_i     (rec_ready_i)
   );
+
+  // The records the feed holds, those in its output buffer, by hierarchical reference.
+  assign held_o = 3'(u_feed.buf_count_q);
 
 endmodule
 

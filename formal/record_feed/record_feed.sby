@@ -1,7 +1,9 @@
 # Record feed: staging popped only while valid, the gap FIFO exactly for a popped gap-flagged
-# record, one drop counted per record dropped here. Unbounded (ABC PDR).
+# record, one drop counted per record dropped here, every popped record counted once.
+# Unbounded (ABC PDR).
 [tasks]
 prove
+count
 
 [options]
 mode prove
@@ -12,7 +14,8 @@ abc pdr
 
 [script]
 read_slang --ignore-assertions cedar_pkg.sv cedar_record_feed.sv fv_record_feed_dut.sv --top fv_record_feed_dut
-read_slang cedar_pkg.sv fv_record_feed.sv --top fv_record_feed
+prove: read_slang cedar_pkg.sv fv_record_feed.sv --top fv_record_feed -G CHECK=0
+count: read_slang cedar_pkg.sv fv_record_feed.sv --top fv_record_feed -G CHECK=1
 prep -top fv_record_feed
 
 [files]

@@ -1,6 +1,6 @@
 # Command controller, one datapath: reply payload words in order, the reply header after all
-# of them, the reply interrupt after the header's grant. Unbounded (ABC PDR), one check per
-# task.
+# of them, the reply interrupt after the header's grant, one command at a time, every doorbell
+# edge started, held or counted as an overrun. Unbounded (ABC PDR), one check per task.
 [tasks]
 payload
 header

@@ -51,7 +51,6 @@ module fv_cmd_ctrl
   logic                       flush_req;
   logic                       doorbell_held;
   logic                       overrun;
-  logic                       idle;
 
   fv_cmd_ctrl_dut u_dut (
       .clk_i             (clk_i),
@@ -89,8 +88,7 @@ module fv_cmd_ctrl
       .block_exposed_i   (block_exposed_i),
       .proto_err_i       (proto_err_i),
       .doorbell_held_o   (doorbell_held),
-      .doorbell_overrun_o(overrun),
-      .idle_o            (idle)
+      .doorbell_overrun_o(overrun)
   );
 
   // Reset in the first cycle; later resets may come at any time.

@@ -1,6 +1,6 @@
 // fv_cmd_ctrl_dut: cedar_cmd_ctrl for one datapath (four channels), two reads in flight and a
 // two-cycle reply pulse, read without its assertions. Also brings out, by hierarchical
-// reference, the doorbell's held flag and overrun event and whether the sequencer is idle.
+// reference, the doorbell's held flag and overrun event.
 `default_nettype none
 
 module fv_cmd_ctrl_dut
@@ -41,8 +41,7 @@ module fv_cmd_ctrl_dut
     input  logic                          block_exposed_i,
     input  logic                          proto_err_i,
     output logic                          doorbell_held_o,
-    output logic                          doorbell_overrun_o,
-    output logic                          idle_o
+    output logic                          doorbell_overrun_o
 );
 
   // One datapath is enough for the sequencing; a short pulse and two reads keep waits short.
@@ -96,7 +95,6 @@ module fv_cmd_ctrl_dut
 
   assign doorbell_held_o    = u_ctrl.doorbell_held_q;
   assign doorbell_overrun_o = u_ctrl.doorbell_overrun;
-  assign idle_o             = u_ctrl.state_q == '0;  // S_IDLE, the first state
 
 endmodule
 

@@ -8,3 +8,4 @@ model/cedar_block_model.c
 model/dpi/cedar_block_dpi.c
 tb/arbiter/arb_bench.sv
 tb/arbiter/tb_arbiter.sv
+-f tb/cov/arbiter.f

@@ -55,6 +55,9 @@ help:
 	@echo "make venv             Python environment for the py tests (build/venv)"
 	@echo "make synth-timing     layout-flow synthesis + slow-corner setup check (needs FLOW_HOME)"
 	@echo "make formal           SymbiYosys proofs of the control properties (formal/)"
+	@echo "make pnr              layout flow to a routed layout and its sign-off check (needs FLOW_HOME)"
+	@echo "make gate-test        one top-level test on the synthesized netlist (Verilator)"
+	@echo "make gate-x           synthesized netlist from unknown state in Icarus: control outputs known"
 	@echo "make clean            remove build/"
 	@echo "TOP=<module> PARAMS='NAME=VALUE ...' TESTS='<test> ...' BENCH='<bench> ...'"
 
@@ -141,3 +144,4 @@ FORCE:
 
 include flow/synth_timing.mk
 include formal/formal.mk
+include flow/pnr.mk

@@ -105,7 +105,9 @@ sim-build-%: FORCE
 
 # cov-build-<bench>: the same bench with Verilator's line, branch and cover-property points,
 # into build/cov/<bench>/.
-COV_FLAGS := $(SIM_FLAGS) --coverage-line --coverage-user
+# The instrumented top-level bench had not compiled after 50 minutes at -O1 on a loaded machine
+# and compiled in two minutes at -O0, so coverage builds take -O0 (gcc's last -O wins).
+COV_FLAGS := $(SIM_FLAGS) --coverage-line --coverage-user -CFLAGS -O0
 
 cov-build-%: FORCE
 	@$(call need,verilator)

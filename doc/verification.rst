@@ -230,11 +230,11 @@ helper invariants tie the unit's registers to the harness's counts. A task count
 SymbiYosys's status PASS; FAIL, UNKNOWN, ERROR, a time-out (15 minutes of wall-clock time per
 task, against a hang) or a missing status fails the target, and so does a missing tool.
 
-The 19 tasks take about 13 minutes of solver time; ``make formal`` runs up to four at a time
+The 20 tasks take about 13 minutes of solver time; ``make formal`` runs up to four at a time
 (``FORMAL_JOBS``). With the first 17 it took 9 minutes 20 seconds on this machine while other
-jobs shared it; the command controller's tasks single and doorbell add 56 and 120 seconds of
-solver time (measured on the shared machine under load), and its five tasks ran in 4 minutes
-35 seconds.
+jobs shared it; the command controller's tasks single and doorbell add 61 and 96 seconds of
+solver time (measured on the shared machine under load); the command controller's five tasks
+ran in 4 minutes, the record feed's two in under a minute.
 
 Each proved property is also concurrent SVA in the unit, run in every simulation test; the
 table names the assertion by its message.
@@ -269,6 +269,9 @@ staging popped only while valid  record feed   staging popped while empty       
 the gap FIFO popped exactly for  record feed   gap FIFO popped without its gap-flagged       ``record_feed``        PDR
 a popped gap-flagged record; one               record; drop counted without a popped record
 drop per record dropped
+every record popped from staging record feed   a record popped from staging was lost or      ``record_feed``        PDR
+is dropped and counted, handed                 counted twice                                 task count
+to the writer, or held, once
 every block write inside the     block writer  block write outside the current ring slot     ``block_writer``       k-induction,
 current ring slot                                                                                                   depth 3
 payload before the header, in    block writer  payload word beyond the block or after the    ``block_writer``       k-induction,
@@ -321,6 +324,9 @@ chosen.
   only with a tick; gap counts popped only when one is queued; staging's full flag free.
 * ``record_feed``: staging's head held until popped; the writer takes a word only when one is
   offered; at most five merge drops a cycle.
+  Task count keeps records popped less records dropped here less records handed on (the
+  second word of a two-word record taken at the port) in three bits and compares it with the
+  records in the feed's output buffer, read through the wrapper.
 * ``block_writer``: cedar_daq's writer settings with a two-block ring (the slot wraps), poll
   interval 2, interrupt pulse 3, flush timeout 5; the record source holds an offer until taken
   and gives lengths 1 and 2; read data only for a read in flight. A block is 1024 words, beyond
@@ -359,11 +365,12 @@ Not proved formally:
   finish depth 104). A proof needs helper invariants that bound the counter by each state's
   elapsed-time budget (a ranking of the sequencer, with the argument reads' progress and each
   wait counter), for k-induction.
-* the record merge's and feed's every-record-counted-once accounting (their SVA runs in
-  simulation). For the merge, records in less records written to staging less records
-  dropped equals the records in its FIFOs and output register; PDR did not converge on it,
-  as the count holds only while the period queue's counts match the FIFOs' contents and the
-  queue never overflows, which the design sizes from the drain rate (one record a cycle, one
-  period completing every four cycles: NDP * depth / 4 + 1 periods waiting at most), not from
-  any one register; an inductive proof needs that invariant written over the queue's live
-  entries.
+* the record merge's every-record-counted-once accounting (its SVA runs in simulation). A
+  harness kept records in less records written to staging less records dropped in four bits
+  against the records in the merge's FIFOs and output register. ABC's PDR proved it once (9
+  minutes of wall-clock time on the shared machine under load), but the same harness after a
+  whitespace-only reformatting of its wrapper did not converge within the 15-minute limit: a proof this sensitive is not in ``make formal``. The count holds
+  only while the period queue's counts match the FIFOs' contents and the queue never
+  overflows, which the design sizes from the drain rate (one record a cycle, one period
+  completing every four cycles), not from any one register; a robust proof needs that written
+  as helper invariants over the queue's live entries, for k-induction.

@@ -1,7 +1,8 @@
 // cedar_daq_checks: bench assertions on the cedar-daq pins, bound into the top: memory-port
 // protocol, interrupts only after the write they announce was granted, strobe cadence and the
-// SPI pins' idle states. Also the bench's preset hook: deposits a value into a status counter
-// of the command controller or into the record merge's pending gap count.
+// SPI pins' idle states; counts the controller's bank writes that found the datapath's bank
+// busy. Also the bench's preset hook: deposits a value into a status counter of the command
+// controller or into the record merge's pending gap count.
 module cedar_daq_checks #(
     parameter cedar_pkg::cfg_t CFG = cedar_pkg::CFG_DEFAULT
 ) (
@@ -100,6 +101,42 @@ module cedar_daq_checks #(
   else $error("spi_sclk_o high outside a frame");
   assert property (@(posedge clk_i) disable iff (!rst_ni) spi_cs_no |-> !spi_sdio_oe_o)
   else $error("spi_sdio_oe_o high outside a frame");
+
+  // Bank writes due while the bank is busy: the controller enters its bank wait with the
+  // datapath's own busy bit of the channel high (taken from the datapath, not from the
+  // controller's input, so the count stands whatever the controller sees).
+  localparam int unsigned NDP = (int'(CFG.channels) + cedar_pkg::SLOTS_PER_DP - 1) /
+      cedar_pkg::SLOTS_PER_DP;
+  logic [cedar_pkg::MAX_CHANNELS-1:0] dp_busy;
+  logic bank_wait_q;
+  logic bank_wait;
+  logic [cedar_pkg::CHANNEL_W-1:0] bank_channel;
+  logic [cedar_pkg::SLOTS_PER_DP-1:0] dp_busy_vec[NDP];
+
+  for (genvar dp = 0; dp < NDP; dp++) begin : gen_busy
+    assign dp_busy_vec[dp] = gen_dp[dp].u_dp.bank_busy_o;
+  end
+
+  always_comb begin
+    dp_busy = '0;
+    for (int dp = 0; dp < int'(NDP); dp++) begin
+      dp_busy[dp*cedar_pkg::SLOTS_PER_DP+:cedar_pkg::SLOTS_PER_DP] = dp_busy_vec[dp];
+    end
+  end
+
+  assign bank_wait = u_cmd_ctrl.state_q.name() == "S_BANK_WAIT";
+  assign bank_channel = u_cmd_ctrl.bank_wr_q.channel;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_wait_q <= 1'b0;
+    end else begin
+      bank_wait_q <= bank_wait;
+      if (bank_wait && !bank_wait_q) top_tb_pkg::bank_waits++;
+      if (bank_wait && !bank_wait_q && dp_busy[bank_channel]) top_tb_pkg::bank_waits_busy++;
+      if (bank_wait && dp_busy[bank_channel]) top_tb_pkg::bank_wait_busy_cycles++;
+    end
+  end
 
   bit gap_window = 1'b0;
   bit gap_window_ends = 1'b0;

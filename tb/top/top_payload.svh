@@ -161,15 +161,17 @@ class top_payload;
   endfunction
 
   // Mailbox image: the command word, its arguments, garbage in the words it does not use.
-  function top_reply prepare(bit [31:0] word, bit [31:0] args[$]);
+  // The reply area is poisoned too, unless a command still executing may be writing it.
+  function top_reply prepare(bit [31:0] word, bit [31:0] args[$], bit poison = 1'b1);
     top_reply reply = new();
     reply.mailbox[0] = word;
     for (int index = 1; index < int'(MW); index++)
     reply.mailbox[index] = (index - 1 < args.size()) ? args[index-1] : rng.next32();
     for (int index = 0; index < int'(MW); index++)
     sram.write_word(mailbox_base + cedar_addr_t'(index), reply.mailbox[index]);
-    for (int index = 0; index < int'(RW); index++)
-    sram.write_word(reply_base + cedar_addr_t'(index), POISON | index);
+    if (poison)
+      for (int index = 0; index < int'(RW); index++)
+      sram.write_word(reply_base + cedar_addr_t'(index), POISON | index);
     return reply;
   endfunction
 

@@ -28,6 +28,12 @@ package top_tb_pkg;
   longint unsigned preset_before;
   // Rising edges with the design's assertions off after the last gap preset.
   int unsigned assert_off_cycles;
+  // Counted by the bank monitor in cedar_daq_checks: the controller's entries into its bank
+  // wait, those that found the datapath's bank of the channel busy, and the cycles it waited
+  // with the bank busy.
+  int unsigned bank_waits;
+  int unsigned bank_waits_busy;
+  int unsigned bank_wait_busy_cycles;
 
   `include "top_dpi.svh"
   `include "top_rng.svh"

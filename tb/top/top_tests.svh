@@ -120,6 +120,7 @@ class top_tests;
       "full_rate": test_full_rate();
       "simultaneous": test_simultaneous();
       "coef_mid_pulse": test_coef_mid_pulse();
+      "coef_overlap": test_coef_overlap();
       "spi_rw": test_spi_rw();
       "refused": test_refused();
       "bad_command": test_bad_command();
@@ -432,6 +433,154 @@ class top_tests;
   endtask
 
   // --- SPI ---------------------------------------------------------------------------------
+  // --- a bank write while the channel's bank is still busy ----------------------------------
+  // Command A (coef or channel cfg) to channel c; once the chip has read A's arguments,
+  // command B (coef or channel cfg, same channel) goes into the mailbox and its doorbell edge
+  // comes while A executes, so the edge is held and B starts right after A's reply, with A's
+  // switching sample possibly still in the datapath: B's write must wait for the bank
+  // (commands, coef and channel cfg; channel datapath, coefficient banks and switching). A
+  // pulse on c spans both switches, so a record processed with a mix of sets fails the
+  // scoreboard. The bench monitor counts the bank writes that found the bank busy, and the
+  // test fails if none did. The controller starts the held command only after the reply
+  // interrupt pulse, so with a long pulse (default configuration, 16 cycles) B's write comes
+  // after the busy window: the test is run in a configuration with a one-cycle pulse.
+  function void bank_args(int ch, bit chan_cfg, ref bit [31:0] args[$]);
+    args.delete();
+    args.push_back(ch);
+    if (chan_cfg) begin
+      args.push_back(
+          chan_cfg_word(
+          1'b1, source.negative[ch], rng.range(0, 12), rng.range(8, 400), rng.range(0, 255)));
+    end else begin
+      args.push_back(rng.range(16'h0800, 16'hF000));
+      args.push_back(rng.range(16'h0800, 16'hF000));
+      args.push_back(rng.range(40, 600));
+    end
+  endfunction
+
+  task test_coef_overlap();
+    int unsigned rounds = 64;
+    int unsigned busy_rounds = 0;
+    int unsigned switches_inside = 0;
+    int unsigned per_kind[4] = '{default: 0};
+    int unsigned busy_kind[4] = '{default: 0};
+    int unsigned wait_cycles_max = 0;
+    env.watchdog_limit = 2_000_000;
+    pc.reply_timeout   = 20_000;
+    setup_channels(rng.next32() & ((1 << cfg.channels) - 1), 1, 100, 100);
+    source.set_rate_all(0);
+    env.wait_periods(200);
+    run_on();
+    for (int round = 0; round < int'(rounds); round++) begin
+      int ch = rng.range(0, int'(cfg.channels) - 1);
+      int kind = round % 4;
+      bit a_cfg = kind[0];
+      bit b_cfg = kind[1];
+      longint unsigned start = sb.captures + 4;
+      int length = 90;
+      top_reply first;
+      top_reply second;
+      bit [31:0] args[$];
+      int unsigned reads_before;
+      int unsigned busy_before;
+      int unsigned busy_cycles_before;
+      int unsigned irq_rises_before;
+      cedar_addr_t last_arg;
+      bit first_rung = 1'b0;
+      bit second_rung = 1'b0;
+      bit irq_high;
+      bit held;
+      source.add_pulse(
+          start, ch, rng.range(2000, 9000), 6, length - 6,
+          round % 8 < 4 ? top_pulse_source::SHAPE_FLAT : top_pulse_source::SHAPE_EXPONENTIAL);
+      if (cfg.channels > 1 && rng.range(0, 1) == 1) begin
+        int other = (ch + rng.range(1, int'(cfg.channels) - 1)) % int'(cfg.channels);
+        source.add_pulse(start + rng.range(0, 10), other, rng.range(2000, 9000), 4, 30);
+      end
+      env.wait_periods(6 + rng.range(2, 30));
+      // A, rung as usual.
+      bank_args(ch, a_cfg, args);
+      first = pc.prepare(
+          pc.command_word(a_cfg ? cedar_pkg::OP_CHAN_CFG : cedar_pkg::OP_COEF, args.size()), args);
+      last_arg = pc.mailbox_base + cedar_addr_t'(args.size());
+      sb.hold();
+      pc.mark_doorbell(first);
+      reads_before = pc.sram.read_log.size();
+      irq_rises_before = env.reply_irq_rises;
+      fork
+        begin
+          pc.ring_doorbell(1'b1);
+          first_rung = 1'b1;
+        end
+      join_none
+      // The chip has taken A's last argument word: the mailbox is free for B.
+      begin
+        bit taken = 1'b0;
+        int unsigned waited = 0;
+        while (!taken) begin
+          @(negedge env.pins.clk);
+          for (int index = int'(reads_before); index < pc.sram.read_log.size(); index++)
+          if (pc.sram.read_log[index].addr == last_arg) taken = 1'b1;
+          if (++waited > 1000) fail("the chip did not read the arguments of command A");
+        end
+      end
+      while (!first_rung) @(negedge env.pins.clk);
+      bank_args(ch, b_cfg, args);
+      second = pc.prepare(
+          pc.command_word(
+              b_cfg ? cedar_pkg::OP_CHAN_CFG : cedar_pkg::OP_COEF, args.size()
+          ),
+          args,
+          1'b0
+      );
+      pc.mark_doorbell(second);
+      held = env.reply_irq_rises == irq_rises_before && env.pins.reply_irq !== 1'b1;
+      busy_before = bank_waits_busy;
+      busy_cycles_before = bank_wait_busy_cycles;
+      fork
+        begin
+          pc.ring_doorbell_at(pc.cycle, irq_high);
+          second_rung = 1'b1;
+        end
+      join_none
+      pc.wait_reply(first);
+      pc.check_reply(first, 1'b0);
+      expect_status(first, cedar_pkg::ST_OK);
+      while (!second_rung) @(negedge env.pins.clk);
+      if (!held || irq_high)
+        fail("test error: B's doorbell edge did not come while A was executing");
+      pc.wait_reply(second);
+      pc.check_reply(second, 1'b0);
+      sb.release_hold();
+      expect_status(second, cedar_pkg::ST_OK);
+      if (second.reply_ts() <= first.reply_ts())
+        fail($sformatf(
+             "round %0d: B switched at period %0d, not after A's %0d",
+             round,
+             second.reply_ts(),
+             first.reply_ts()
+             ));
+      if (first.reply_ts() > start && second.reply_ts() < start + length) switches_inside++;
+      per_kind[kind]++;
+      if (bank_waits_busy > busy_before) begin
+        busy_rounds++;
+        busy_kind[kind]++;
+      end
+      if (bank_wait_busy_cycles - busy_cycles_before > wait_cycles_max)
+        wait_cycles_max = bank_wait_busy_cycles - busy_cycles_before;
+      env.wait_periods(length + 60);
+    end
+    stop_off();
+    env.finish(name);
+    $display(
+        "coef_overlap: %0d of %0d rounds found the bank busy when B's write was due (coef/coef %0d of %0d, cfg/coef %0d of %0d, coef/cfg %0d of %0d, cfg/cfg %0d of %0d; A/B), B waited at most %0d cycles (bank waits entered %0d, busy %0d); %0d of %0d switch pairs inside a pulse; records %0d bit-exact",
+        busy_rounds, rounds, busy_kind[0], per_kind[0], busy_kind[1], per_kind[1], busy_kind[2],
+        per_kind[2], busy_kind[3], per_kind[3], wait_cycles_max, bank_waits, bank_waits_busy,
+        switches_inside, rounds, sb.records_matched);
+    if (busy_rounds == 0) fail("no round found the bank busy: the test did not test");
+    if (switches_inside != rounds) fail("a switch fell outside its pulse: the test did not test");
+  endtask
+
   task test_spi_rw();
     top_reply reply;
     byte unsigned presels[3];

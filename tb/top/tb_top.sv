@@ -52,7 +52,9 @@ module tb_top;
       max_reads: 3'd2
   };
   // Fourth configuration: five channels (a second datapath with one), a ring of 64 blocks, a
-  // short poll interval and interrupt pulse, other preselection bytes and a high ring base.
+  // short poll interval, a one-cycle interrupt pulse with four outstanding reads (so that a
+  // held bank write reaches the controller while the bank is still busy), other preselection
+  // bytes and a high ring base.
   localparam cedar_pkg::cfg_t CFG_FIVE = '{
       channels: 5'd5,
       sclk_div: 16'd20,
@@ -67,7 +69,7 @@ module tb_top;
       presel_clk: 8'h42,
       presel_dac: 8'h63,
       poll_interval: 16'd100,
-      irq_pulse_cycles: 8'd4,
+      irq_pulse_cycles: 8'd1,
       flush_timeout: 32'd0,
       long_pulse_limit: 16'd2000,
       max_reads: 3'd4

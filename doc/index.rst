@@ -21,6 +21,7 @@ thesis, Universidad Autónoma de Madrid, 2013), cited below as *the reference th
    spi
    companions
    verification
+   tmr_store
 
 Conventions
 -----------

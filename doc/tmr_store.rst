@@ -15,21 +15,21 @@ Block diagram
 
 ::
 
-                  ┌─────────────────────────── cedar_tmr_copies ─────────────────────────┐
-   reg_req_i ──►  │  copy_q[0][w] ─┐                                                     │
-   cedar_tmr_regs │  copy_q[1][w] ─┼─► vote (per word) ─┬─► image_q[w] ───────────────────┼──► image_o
-   (capture,      │  copy_q[2][w] ─┘                    ├─► read mux (register address) ──┼──► rdata
-    execute) ───► │     ▲ write: register, injection,   └─► voted word at scrub address   │
-   ◄── reg_rsp_o  │     │        scrub write-back         three copies at scrub address   │
-                  └─────┼───────────────────────────────────────────┬────────────────────┘
-                        │ scrub step, word address                  │ word, disagreeing copies
-                  ┌─────┴───────────────── cedar_tmr_scrubber ──────▼────────────────────┐
-                  │ interval timer, word address ─► stage register ─► counters,           │
-                  │                                                   last correction,    │
-                  │                                 cedar_tmr_crc32 ─► pass CRC, passes   │
-                  └───────────────────────────────────────────────┬──────────────────────┘
-                                                                  │ correction
-                                           interrupt pending, mask ┴──► irq_o
+                 ┌────────────────────────── cedar_tmr_copies ───────────────────────┐
+   reg_req_i ──► │ copy_q[0][w] ─┐                                                   │
+  cedar_tmr_regs │ copy_q[1][w] ─┼─► vote (per word) ─┬─► image_q[w] ────────────────┼─► image_o
+  (capture,      │ copy_q[2][w] ─┘                    ├─► read mux (register addr) ──┼─► rdata
+   execute) ───► │    ▲ write: register, injection,   └─► voted word at scrub addr   │
+  ◄── reg_rsp_o  │    │        scrub write-back         three copies at scrub addr   │
+                 └────┼──────────────────────────────────────────┬───────────────────┘
+                      │ scrub step, word address                 │ word, disagreeing copies
+                 ┌────┴──────────────── cedar_tmr_scrubber ──────▼───────────────────┐
+                 │ interval timer, word address ─► stage register ─► counters,       │
+                 │                                                  last correction, │
+                 │                                cedar_tmr_crc32 ─► pass CRC, passes│
+                 └─────────────────────────────────────────────┬─────────────────────┘
+                                                               │ correction
+                                        interrupt pending, mask ┴──► irq_o
 
 =========================== ==================================================================
 unit                        role
@@ -200,7 +200,7 @@ The scrubber has a timer ``T`` (24 bits) and the address ``P`` of the next word 
 both 0 after reset. In a cycle with ``SCRUB_INTERVAL`` = ``I`` != 0 and ``T`` = 0 it makes a
 *step* at word ``P``: ``T`` becomes ``I - 1`` and ``P`` the next word (``N - 1`` is followed
 by 0); in other cycles ``T`` counts down to 0. So steps come every ``I`` cycles, the first in
-the first cycle after reset release (with a nonzero reset interval), and a pass takes
+the first cycle after the internal reset release (with a nonzero reset interval), and a pass takes
 ``N x I`` cycles. An accepted write of ``SCRUB_INTERVAL`` sets ``T`` = 0 and ``P`` = 0 at the
 edge ending its A0: with a nonzero value the new walk's first step is at word 0 in A1. A step
 in A0 itself still happens, at the old address. Writing 0 stops the scrubber; it then keeps
@@ -208,19 +208,19 @@ in A0 itself still happens, at the old address. Writing 0 stops the scrubber; it
 
 A step at word ``w`` in cycle ``t``:
 
-=========== ====================================================================================
-cycle       action
-=========== ====================================================================================
-``t``       the three copies of ``w`` and their majority are selected; copy ``c`` *disagrees* if
-            it differs from the majority in any bit. Unless a register write or injection to
-            ``w`` happens in ``t``, all three copies take the majority at the edge ending ``t``
-            (a copy that agreed is unchanged), and the disagreeing copies are registered
-``t + 1``   for each disagreeing copy ``c``, ``CORRECTIONS_c`` counts one; if any copy
-            disagreed, ``LAST_CORRECTION`` takes ``w`` and the copy set, and the interrupt
-            becomes pending; the CRC takes the voted word (below). All of these are visible
-            to a read whose A0 is ``t + 2`` or later
-``t + 3``   ``irq_o`` is high if the interrupt is pending and not masked
-=========== ====================================================================================
+========= ==================================================================================
+cycle     action
+========= ==================================================================================
+``t``     the three copies of ``w`` and their majority are selected; copy ``c`` *disagrees* if
+          it differs from the majority in any bit. Unless a register write or injection to
+          ``w`` happens in ``t``, all three copies take the majority at the edge ending ``t``
+          (a copy that agreed is unchanged), and the disagreeing copies are registered
+``t + 1`` for each disagreeing copy ``c``, ``CORRECTIONS_c`` counts one; if any copy
+          disagreed, ``LAST_CORRECTION`` takes ``w`` and the copy set, and the interrupt
+          becomes pending; the CRC takes the voted word (below). All of these are visible to
+          a read whose A0 is ``t + 2`` or later
+``t + 3`` ``irq_o`` is high if the interrupt is pending and not masked
+========= ==================================================================================
 
 A correction is one rewritten copy of one word: several upset bits in one copy of one word
 between two steps at that word count once. An upset is repaired at the next step at its word,
@@ -247,10 +247,10 @@ pass. A dirty pass's CRC may mix old and new values. Injections do not make a pa
 Interrupt
 ---------
 
-``IRQ_STATUS`` bit 0 is set at the edge ending ``t + 1`` of a step that rewrote a copy, and cleared by a write
-of 1; a set and a clear in the same cycle leave it set. ``irq_o`` is a register that takes
-pending AND NOT ``IRQ_MASK`` every cycle, so a clear or an unmask in A0 reaches ``irq_o`` in the
-cycle after ``ready``.
+``IRQ_STATUS`` bit 0 is set at the edge ending ``t + 1`` of a step that rewrote a copy, and
+cleared by a write of 1; a set and a clear in the same cycle leave it set. ``irq_o`` is a
+register that takes pending AND NOT ``IRQ_MASK`` every cycle, so a clear or an unmask in A0
+reaches ``irq_o`` in the cycle after ``ready``.
 
 Fault injection
 ---------------
@@ -297,9 +297,26 @@ name                             width   contents (``cedar_tmr_pkg`` type)
 ================================ ======= ======================================================
 
 Not triplicated: ``u_copies.image_q`` (reloaded from the vote every cycle), the response
-register of the register port and the ``irq_o`` register (reloaded every cycle from voted
-state: an upset corrupts at most one cycle of ``ready``, ``rdata``, ``slverr`` or ``irq_o``),
-and the reset synchronizer, whose flops hold the block in reset when upset.
+registers ``u_regs.ready_q``, ``u_regs.rdata_q``, ``u_regs.slverr_q`` and the interrupt
+register ``u_regs.irq_q`` (reloaded every cycle from voted state: an upset corrupts at most one
+cycle of ``ready``, ``rdata``, ``slverr`` or ``irq_o``), and the reset synchronizer
+``u_reset_sync``, whose flops reset the block when upset.
+
+The three copies of a triplicated register have the same next value, so synthesis would merge
+them into one flip-flop and drop the voter; the RTL marks their flops ``keep``. The store's
+copies are marked too. Checked: the layout flow's synthesis of the default configuration
+keeps 9,372 flip-flops, the count of the RTL (6,144 store, 2,048 image, 1,143 triplicated,
+35 output, 2 reset synchronizer).
+
+*Assertions.* Each unit ends with concurrent assertions: the register handshake (ready in the
+second access cycle, one cycle long, response fields only with ready, a failed access changes
+nothing), the vote against a second formulation of the majority, the read and scrub
+multiplexers against each word's vote, a register write taking effect also on the word being
+scrubbed, a scrub write-back leaving the vote unchanged, a blocked step counting nothing, each
+correction counted once per copy and nothing else counted, steps ``SCRUB_INTERVAL`` apart,
+injection only from the loaded state, ``irq_o`` following pending and mask. They check voted
+values, so they hold while at most one copy of a bit is upset; an upset of two copies of one
+bit of a triplicated register trips the ``cedar_tmr_state`` assertion, as it should.
 
 Timing
 ------
@@ -322,3 +339,8 @@ copies → ``image_q``                         vote (one gate level)
 ============================================ ===================================================
 
 At N = 128 the multiplexers are seven levels deep; no path has an adder behind a multiplexer.
+Checked: the layout flow's synthesis of the default configuration and a slow-corner setup check
+of its netlist before placement (no wire parasitics) give a worst slack of 0.78 ns, on the path
+from the port's ``sel`` and ``enable`` through the execute gating to the copies' write
+enables; the worst register-to-register path (scrub stage through the CRC to the pass CRC) has
+1.41 ns. Placement and routing have not been run.

@@ -157,7 +157,11 @@ second: one wait state, ``ready`` high in the second access cycle with ``rdata``
 
 A write takes effect at the edge that ends A0. A read returns the register's value, or the
 store word's majority of the three copies, as they are in A0. If ``sel`` and ``enable`` are
-not both high in the cycle after a setup cycle the captured request is dropped unexecuted.
+not both high in the cycle after a setup cycle the captured request is dropped unexecuted: a
+master that abandons a transfer after its setup cycle (after a reset of its own, or an upset)
+changes nothing in the store and gets no ``ready``. The slave's assertions check that a
+dropped request has no effect; they do not require every setup cycle to be followed by an
+access phase.
 
 The store
 ---------
@@ -309,12 +313,13 @@ keeps 9,372 flip-flops, the count of the RTL (6,144 store, 2,048 image, 1,143 tr
 35 output, 2 reset synchronizer).
 
 *Assertions.* Each unit ends with concurrent assertions: the register handshake (ready in the
-second access cycle, one cycle long, response fields only with ready, a failed access changes
-nothing), the vote against a second formulation of the majority, the read and scrub
-multiplexers against each word's vote, a register write taking effect also on the word being
-scrubbed, a scrub write-back leaving the vote unchanged, a blocked step counting nothing, each
-correction counted once per copy and nothing else counted, steps ``SCRUB_INTERVAL`` apart,
-injection only from the loaded state, ``irq_o`` following pending and mask. They check voted
+second access cycle, one cycle long, response fields only with ready, a failed access and a
+setup cycle without an access phase change nothing), the vote against a second formulation
+of the majority, the read and scrub multiplexers against each word's vote, a register write
+taking effect also on the word being scrubbed, a scrub write-back leaving the vote unchanged,
+a blocked step counting nothing, each correction counted once per copy and nothing else
+counted, steps ``SCRUB_INTERVAL`` apart, injection only from the loaded state, ``irq_o``
+following pending and mask. They check voted
 values, so they hold while at most one copy of a bit is upset; an upset of two copies of one
 bit of a triplicated register trips the ``cedar_tmr_state`` assertion, as it should.
 

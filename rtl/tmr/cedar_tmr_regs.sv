@@ -278,10 +278,23 @@ module cedar_tmr_regs #(
   // ---------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------
-  // The master's side of the handshake: a setup cycle is followed by the access phase, and
-  // the request holds still until ready.
-  assert property (@(posedge clk_i) disable iff (!rst_ni) setup |=> access)
-  else $error("cedar_tmr_regs: setup cycle not followed by an access phase");
+  // A master may abandon a transfer after its setup cycle: the captured request is dropped
+  // unexecuted, with no effect on the store or the control registers and no answer.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      xfer_q.captured && !access |-> !wr_en_o && !inj_en_o && !restart_o ##1 !reg_rsp_o.ready)
+  else $error("cedar_tmr_regs: abandoned setup executed");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      xfer_q.captured && !access |=> ctrl_q.interval == $past(
+      ctrl_q.interval
+  ) && ctrl_q.irq_mask == $past(
+      ctrl_q.irq_mask
+  ) && ctrl_q.inj_state == $past(
+      ctrl_q.inj_state
+  ) && ctrl_q.inj_mask == $past(
+      ctrl_q.inj_mask
+  ))
+  else $error("cedar_tmr_regs: abandoned setup changed a control register");
+  // The master's side: the request holds still until ready.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       access && !reg_rsp_o.ready |=> access && $stable(
       reg_req_i.write

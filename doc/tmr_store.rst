@@ -241,8 +241,11 @@ wrote. The store does not detect it otherwise.
 value 0xFFFFFFFF, final XOR 0xFFFFFFFF, as the block CRC of :doc:`records`) of the voted words
 0 to ``N - 1`` in address order, each least significant byte first, each as voted in its step
 cycle. The step at word 0 starts a pass; the step at word ``N - 1`` completes it, and in its
-``t + 1`` ``PASS_CRC`` takes the CRC and ``PASS_COUNT`` counts one. A pass restarted by a write
-of ``SCRUB_INTERVAL`` (0 included) before its last step is abandoned: no CRC, no count.
+``t + 1`` ``PASS_CRC`` takes the CRC and ``PASS_COUNT`` counts one. An accepted write of
+``SCRUB_INTERVAL`` (0 included) whose A0 comes before the pass's last step abandons the pass:
+no CRC, no count. If the last step is in the write's A0 itself, that step belongs to the old
+walk (above) and the pass completes: ``PASS_CRC`` and ``PASS_COUNT`` change in A1, as for any
+last step, and the new walk starts at word 0.
 
 A pass is *dirty* if a register write of any ``WORD[w]`` took place in any cycle from its first
 step to its last step, inclusive; ``STATUS`` bit 1 is the dirty bit of the last completed

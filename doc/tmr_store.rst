@@ -137,7 +137,14 @@ address    name                 type  contents
 ========== ==================== ===== =====================================================
 
 ``PASS_CRC`` and ``PASS_COUNT`` change in the same cycle; to read a consistent pair, read
-``PASS_COUNT``, ``PASS_CRC``, ``PASS_COUNT`` and repeat while the two counts differ.
+``PASS_COUNT``, ``PASS_CRC``, ``PASS_COUNT`` and repeat while the two counts differ. An attempt
+succeeds only if no pass completes between the A0 of its first and of its third read, ``D``
+cycles apart: ``D`` is at least 6 (three transfers back to back), far more through the
+console's register access. With a constant nonzero interval a pass completes every ``N x I``
+cycles, so if ``N x I`` <= ``D`` every attempt fails and the procedure never ends. Then read the
+pair with the scrubber stopped: write 0 to ``SCRUB_INTERVAL``, read ``PASS_COUNT`` and
+``PASS_CRC`` (they hold while it is off), write the interval back; the pass in progress at the
+stop is abandoned (Scrubber, pass CRC) and the walk restarts at word 0.
 
 Transfer timing
 ---------------

@@ -170,6 +170,7 @@ module tmr_harness #(
       if (!txn.slverr && txn.rdata !== ctm_dpi_rdata(model))
         fail($sformatf("read %03h = %08h, model %08h", txn.addr, txn.rdata, ctm_dpi_rdata(model)));
     end
+    // The restarted walk's first step is in A1, this cycle.
     if (txn.write && !txn.slverr && txn.addr[7:0] == REG_SCRUB_INTERVAL) walk_restart_cycle = cycle;
     if (txn.write && !txn.slverr && txn.addr[7] && txn.addr[6:0] < WORDS)
       intended[txn.addr[6:0]] = txn.wdata;
@@ -227,8 +228,12 @@ module tmr_harness #(
     asserts_paused = 1'b1;
   endtask
 
-  task automatic ledger_scan();
-    longint unsigned bound;
+  // Opens an episode for every copy that has started to disagree with the vote and, unless
+  // starts_only, closes one for every copy that agrees again. The engine scans twice a cycle:
+  // before the bench's upsets (the edge just passed repaired or injected) and after them (the
+  // upsets of this cycle), so that a repair and a new upset of the same copy in consecutive
+  // cycles are two episodes, as the store counts them.
+  task automatic ledger_scan(bit starts_only);
     for (int word = 0; word < WORDS; word++) begin
       int unsigned voted = ctm_dpi_voted(model, word);
       for (int copy = 0; copy < 3; copy++) begin
@@ -236,34 +241,43 @@ module tmr_harness #(
         if (disagrees && disagree_since[copy][word] < 0) begin
           disagree_since[copy][word] = longint'(cycle);
           episodes[copy]++;
-        end else if (!disagrees && disagree_since[copy][word] >= 0) begin
+        end else if (!starts_only && !disagrees && disagree_since[copy][word] >= 0) begin
           disagree_since[copy][word] = -1;
           episodes_ended[copy]++;
         end
       end
     end
-    // Every upset is repaired within one pass of N x I cycles, counted from the upset or from
-    // the last restart of the walk.
-    if (ctm_dpi_running(model) && ctm_dpi_interval(model) != 0) begin
-      bound = longint'(WORDS) * ctm_dpi_interval(model) + 1;
-      for (int word = 0; word < WORDS; word++) begin
-        for (int copy = 0; copy < 3; copy++) begin
-          longint since = disagree_since[copy][word];
-          if (since >= 0) begin
-            longint unsigned start = (longint'(walk_restart_cycle) > since) ?
-                walk_restart_cycle : longint'(since);
-            if (blocked_step_cycle[word] > start) start = blocked_step_cycle[word];
-            if (cycle - start > max_repair_cycles) max_repair_cycles = cycle - start;
-            if (cycle - start > bound) begin
-              fail($sformatf(
-                   "copy %0d of word %0d unrepaired %0d cycles (bound %0d)",
-                   copy,
-                   word,
-                   cycle - start,
-                   bound
-                   ));
-              disagree_since[copy][word] = longint'(cycle);
-            end
+  endtask
+
+  // Every upset is repaired at the next step at its word, at most N x I cycles after it
+  // happened: a copy upset in cycle u disagrees in cycles u .. u + N x I - 1 at most (the
+  // step in u + N x I - 1 rewrites it at its closing edge). Counted from the upset, from the
+  // first step of a restarted walk (A1 of a SCRUB_INTERVAL write, the first cycle after the
+  // internal reset release), or from the cycle after a step that a write or an injection to
+  // the word won.
+  task automatic ledger_bound();
+    longint unsigned bound;
+    if (!ctm_dpi_running(model) || ctm_dpi_interval(model) == 0) return;
+    bound = longint'(WORDS) * ctm_dpi_interval(model);
+    for (int word = 0; word < WORDS; word++) begin
+      for (int copy = 0; copy < 3; copy++) begin
+        longint since = disagree_since[copy][word];
+        if (since >= 0) begin
+          longint unsigned start = (longint'(walk_restart_cycle) > since) ?
+              walk_restart_cycle : longint'(since);
+          longint unsigned age;
+          if (blocked_step_cycle[word] + 1 > start) start = blocked_step_cycle[word] + 1;
+          age = cycle + 1 - start;  // cycles of disagreement, this one included
+          if (cycle + 1 > start && age > max_repair_cycles) max_repair_cycles = age;
+          if (cycle + 1 > start && age > bound) begin
+            fail($sformatf(
+                 "copy %0d of word %0d disagrees for %0d cycles (bound N x I = %0d)",
+                 copy,
+                 word,
+                 age,
+                 bound
+                 ));
+            disagree_since[copy][word] = longint'(cycle);
           end
         end
       end
@@ -299,9 +313,11 @@ module tmr_harness #(
     if (finished != null) check_answer(finished);
     if (driver.late) fail("no ready within four cycles of the access phase");
     driver.late = 1'b0;
+    ledger_scan(1'b0);
     while (upset_queue.size() != 0) apply_upset(upset_queue.pop_front());
     if (status_deposit) deposit_status();
-    ledger_scan();
+    ledger_scan(1'b1);
+    ledger_bound();
     step_word = ctm_dpi_next_word(model);
     blocked   = ctm_dpi_stat(model, STAT_BLOCKED);
     ctm_dpi_cycle(model, rst_n_next, request.sel, request.enable, request.write, 32'(request.addr),
@@ -435,8 +451,10 @@ module tmr_harness #(
     end
     idle(cycles - 1);
     rst_n_next = 1'b1;
-    // The synchronizer releases the block two edges later.
+    // The synchronizer releases the block two edges later; the walk's first step is in the
+    // cycle after the model's last reset cycle.
     while (!ctm_dpi_running(model)) tick();
+    walk_restart_cycle = cycle + 1;
   endtask
 
   task automatic finish(bit checks_ran, string what);

@@ -688,7 +688,6 @@ task automatic test_reset_op();
     inject_word = -1;
     ledger_clear();
     pad_reset(1 + rng.next32() % 4);
-    walk_restart_cycle = cycle;
     for (int word = 0; word < WORDS; word++) begin
       if (image[word] !== CFG.reset_image[word]) fail($sformatf("image_o[%0d] not reset", word));
     end

@@ -60,8 +60,15 @@ task automatic push_injection();
   ) ^ ctm_dpi_copy(
       model, 2, word
   )));
-  logic [31:0] mask = rng.next32() & agree;
+  logic [31:0] mask;
   tmr_txn txn;
+  // A bench upset queued in this cycle is not in the copies yet: its bits are not agreeing
+  // bits, or the injection would make a second copy of one bit disagree.
+  foreach (upset_queue[index]) begin
+    if (upset_queue[index].kind == UP_WORD && upset_queue[index].index == word)
+      agree &= ~upset_queue[index].mask;
+  end
+  mask = rng.next32() & agree;
   if (mask == 0) return;
   txn = new(1'b1, bus_addr(REG_INJ_KEY), TMR_INJECT_KEY);
   driver.push(txn);

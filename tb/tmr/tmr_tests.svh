@@ -321,7 +321,9 @@ task automatic test_regmap();
   write_ok(REG_IRQ_MASK, 1);
   read_expect(REG_INJ_KEY, 0, "another write disarms");
   read_expect(REG_INJ_MASK, 32'h200, "mask kept when disarmed");
-  finish(refused >= 2 * (255 - WORDS) && read_checks > 3 * 256, "refused writes");
+  // Refused: both passes over every address but INJ_KEY and the store words. Reads: four
+  // read-backs, the store words, the two sweeps and eight injector reads.
+  finish(refused == 2 * (255 - WORDS) && read_checks >= 2 * 256 + WORDS + 12, "refused writes");
 endtask
 
 // One setup cycle with no access phase after it.

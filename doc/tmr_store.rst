@@ -194,7 +194,8 @@ scrubber           the word and the copies at the scrub address, in the step cyc
 
 ``image_q`` is an output register, reloaded from the vote every cycle and not triplicated: an
 upset in it shows on ``image_o`` for one cycle and is gone at the next edge. Reads never pass
-through it.
+through it. Its assertion therefore allows one bit of ``image_o`` to differ from the vote of
+the cycle before, and never the same bit in two cycles running.
 
 *Write priority.* In one cycle a word's copies take, in this order: a register write of
 ``WORD[w]`` (all three copies take ``wdata``); a fault injection into ``w`` (one copy takes its
@@ -329,9 +330,12 @@ of the majority, the read and scrub multiplexers against each word's vote, a reg
 taking effect also on the word being scrubbed, a scrub write-back leaving the vote unchanged,
 a blocked step counting nothing, each correction counted once per copy and nothing else
 counted, steps ``SCRUB_INTERVAL`` apart, injection only from the loaded state, ``irq_o``
-following pending and mask. They check voted
-values, so they hold while at most one copy of a bit is upset; an upset of two copies of one
-bit of a triplicated register trips the ``cedar_tmr_state`` assertion, as it should.
+following pending and mask. They check voted values, so they hold while at most one copy
+of a bit is upset, and ``image_o`` against the vote as above, so that one upset of
+``image_q`` passes. An upset of two copies of one bit of a triplicated register trips the
+``cedar_tmr_state`` assertion, as it should; so does a deposit of one value into all three
+copies of such a register (a bench does it to reach counter saturation), which is outside
+the single-upset rule: a bench that deposits pauses the assertions for that edge.
 
 Timing
 ------

@@ -194,8 +194,24 @@ module cedar_tmr_copies #(
   ))
   else $error("cedar_tmr_copies: scrub write-back changed the voted word");
 
-  // image_o is the vote of the cycle before.
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> image_o == $past(voted))
+  // image_o is the vote of the cycle before. image_q is not triplicated: an upset of one of
+  // its flops shows for one cycle, so one bit may differ, and never the same bit in two
+  // cycles running (a register that failed to reload would).
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) |-> $countones(
+      image_o ^ $past(voted)
+  ) <= 1)
   else $error("cedar_tmr_copies: image_o is not the registered vote");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni, 2
+  ) |-> ((image_o ^ $past(
+      voted
+  )) & ($past(
+      image_o
+  ) ^ $past(
+      voted, 2
+  ))) == '0)
+  else $error("cedar_tmr_copies: image_o held a value the vote does not have");
 
 endmodule

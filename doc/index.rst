@@ -21,9 +21,10 @@ thesis, Universidad Autónoma de Madrid, 2013), cited below as *the reference th
    spi
    companions
    wave
-   verification
-   tsync
    coinc
+   tsync
+   tmr_store
+   verification
 
 Conventions
 -----------

@@ -14,7 +14,9 @@ rm -rf "$out/logs" "$out/data"
 mkdir -p "$out"
 
 echo "coverage: $(date -u '+%Y-%m-%d %H:%M UTC'), every sim test not marked xfail"
-COVERAGE=1 scripts/run_tests.sh >"$out/tests.log" 2>&1
+# Coverage builds run at -O0 with their counters, slower than make test's builds (on a loaded
+# machine seven tests ran past make test's 300 s there), so each test gets a longer limit.
+COVERAGE=1 TEST_TIMEOUT=${COV_TEST_TIMEOUT:-1200} scripts/run_tests.sh >"$out/tests.log" 2>&1
 tests_rc=$?
 grep -E '^(FAIL|XPASS)|passed, .* failed|build .*FAILED|run_tests:' "$out/tests.log"
 

@@ -24,9 +24,11 @@ block writer                         one word per cycle with grant always high; 
 SCLK                                 clk / sclk_div, 4 MHz by default           ``make test``
                                                                                 (SPI tests)
 clock                                400 MHz on ASAP7, no negative setup or     ``make pnr``
-                                     hold slack at WC and BC, delays on all     (not yet run)
+                                     hold slack at WC and BC, delays on all     (not yet passed)
                                      ports
-CI                                   lint, test, elab within 10 minutes         ``.ci/run``
+CI                                   lint, test, elab within 10 minutes; with   ``.ci/run``
+                                     coverage, formal and mutants within 30
+                                     minutes
 ==================================== ========================================== ===================
 
 ``make synth-timing`` gives an early view of the clock target: the layout flow's synthesis and

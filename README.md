@@ -189,7 +189,8 @@ plan's formal section lists each property, its mode and depth; every task PASS i
 minutes. `make mutants` (in that `.ci/run`): 28 of 30 faults killed, m17 and m21 surviving as the
 table's two waivers, in 10 min 11 s. In that run m24's row repeated m30's line by mistake; it
 now holds the next meaningful line of the draw (the table's header lists the lines passed
-over), and MUTANTS_RERUN
+over), and `make mutants` on the final table: 28 of 30 killed, m17 and m21
+surviving as its waivers, in 10 min 50 s.
 
 ## Companion blocks
 
@@ -283,7 +284,7 @@ initial state; random mixes). Layout-flow synthesis by hand before placement (no
   utilization, no global-route overflow, worst setup slack +469 ps and hold slack +21.7 ps at
   the WC corner after global route, setup +410 ps after the clock tree. Detailed routing was
   stopped, unfinished, in its first iteration after 1 h 28 min on four threads, because it
-  could not end within the working session; no BC figure, no DRC count and no routed result
+  would not have ended in the time available; no BC figure, no DRC count and no routed result
   exist. The layout flow's synthesis of the current RTL gives 79,166 cells (the netlist of
   `make gate-test`); `make synth-timing` on the RTL with the record feed but before the
   register port gave 78,850 cells and +889 ps worst setup slack at the slow corner without

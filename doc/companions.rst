@@ -75,6 +75,12 @@ Register-map convention, in every companion:
   read returns the value written, even before it takes effect, unless the chapter says
   otherwise.
 
+A companion without wait states answers through ``cedar_reg_slave_rsp #(reg_req_t,
+reg_rsp_t)``: its register unit decodes the address in the setup cycle (mapped, read only,
+value refused, read data) and the shared unit registers the outcome, answers in the first
+access cycle (``ready``, ``slverr``, ``rdata``) and marks that cycle for an accepted write, at
+whose end the block applies it.
+
 Register decoder (``cedar_reg_decoder``)
 ----------------------------------------
 

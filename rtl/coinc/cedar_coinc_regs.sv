@@ -80,7 +80,6 @@ module cedar_coinc_regs #(
   logic [       3:0] region;
   logic [       3:0] index;
   logic [      31:0] wdata;
-  logic              setup;
   logic              mapped;
   logic              read_only;
   logic              bad_value;
@@ -95,7 +94,6 @@ module cedar_coinc_regs #(
   assign region          = addr[7:4];
   assign index           = addr[3:0];
   assign wdata           = reg_req_i.wdata;
-  assign setup           = reg_req_i.sel && !reg_req_i.enable;
   assign term_index      = addr[3:2];
   assign term_field      = addr[1:0];
   assign wr_mult         = wdata[CTRL_MULT_LSB+:MULT_W];
@@ -189,43 +187,27 @@ module cedar_coinc_regs #(
     endcase
   end
 
-  logic        ready_q;
-  logic        error_q;
-  logic        write_ok_q;
-  logic [31:0] rdata_q;
+  logic write;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q    <= 1'b0;
-      error_q    <= 1'b0;
-      write_ok_q <= 1'b0;
-      rdata_q    <= '0;
-    end else begin
-      ready_q <= setup;
-      if (setup) begin
-        error_q    <= !mapped || (reg_req_i.write && (read_only || bad_value));
-        write_ok_q <= reg_req_i.write && mapped && !read_only && !bad_value;
-        rdata_q    <= reg_req_i.write ? '0 : read_data;
-      end else begin
-        error_q    <= 1'b0;
-        write_ok_q <= 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    reg_rsp_o        = '0;
-    reg_rsp_o.ready  = ready_q;
-    reg_rsp_o.rdata  = rdata_q;
-    reg_rsp_o.slverr = error_q;
-  end
+  cedar_reg_slave_rsp #(
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_rsp (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .reg_req_i  (reg_req_i),
+      .mapped_i   (mapped),
+      .read_only_i(read_only),
+      .bad_value_i(bad_value),
+      .read_data_i(read_data),
+      .write_o    (write),
+      .reg_rsp_o  (reg_rsp_o)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Access cycle: the write takes effect at its end; request fields are held stable
   // ---------------------------------------------------------------------------------------
-  logic write;
   logic restart_wr;
-  assign write      = ready_q && write_ok_q && reg_req_i.sel && reg_req_i.enable;
   assign restart_wr = write && (addr == REG_CMD) && wdata[CMD_RESTART_BIT];
   assign flush_o    = write && (addr == REG_CMD) && wdata[CMD_FLUSH_BIT];
 
@@ -354,17 +336,6 @@ module cedar_coinc_regs #(
   // ---------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------
-  // Ready comes only in the first access cycle of a transfer, for one cycle.
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ready_q |-> reg_req_i.sel && reg_req_i.enable)
-  else $error("cedar_coinc_regs: ready outside an access phase");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   reg_req_i.sel && reg_req_i.enable |-> ready_q)
-  else $error("cedar_coinc_regs: access phase not answered in its first cycle");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_q |=> !ready_q)
-  else $error("cedar_coinc_regs: ready longer than one cycle");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) error_q |-> ready_q)
-  else $error("cedar_coinc_regs: slave error outside ready");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {reg_req_i.sel, reg_req_i.enable}
   ))

@@ -5,6 +5,7 @@ rtl/cedar_reset_sync.sv
 rtl/cedar_ram_1r1w.sv
 rtl/cedar_block_writer.sv
 rtl/coinc/cedar_coinc_capture.sv
+rtl/cedar_reg_slave_rsp.sv
 rtl/coinc/cedar_coinc_regs.sv
 rtl/coinc/cedar_coinc_disc.sv
 rtl/coinc/cedar_coinc_gates.sv

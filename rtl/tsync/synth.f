@@ -10,5 +10,6 @@ rtl/tsync/cedar_tsync_lock.sv
 rtl/tsync/cedar_tsync_divider.sv
 rtl/tsync/cedar_tsync_mission_time.sv
 rtl/tsync/cedar_tsync_record.sv
+rtl/cedar_reg_slave_rsp.sv
 rtl/tsync/cedar_tsync_regs.sv
 rtl/tsync/cedar_tsync.sv

@@ -63,7 +63,6 @@ module cedar_wave_regs #(
   // ---------------------------------------------------------------------------------------
   logic        [          7:0] addr;
   logic        [         31:0] wdata;
-  logic                        setup;
   logic                        mapped;
   logic                        read_only;
   logic                        bad_value;
@@ -82,7 +81,6 @@ module cedar_wave_regs #(
 
   assign addr  = reg_req_i.addr[cedar_pkg::REG_ADDR_W-1:0];
   assign wdata = reg_req_i.wdata;
-  assign setup = reg_req_i.sel && !reg_req_i.enable;
   // verilator lint_off UNUSEDSIGNAL  // the zero fields are ignored on write
   window_reg_t     wr_window;
   self_level_reg_t wr_self_level;
@@ -143,42 +141,26 @@ module cedar_wave_regs #(
     endcase
   end
 
-  logic        ready_q;
-  logic        error_q;
-  logic        write_ok_q;
-  logic [31:0] rdata_q;
+  logic write;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q    <= 1'b0;
-      error_q    <= 1'b0;
-      write_ok_q <= 1'b0;
-      rdata_q    <= '0;
-    end else begin
-      ready_q <= setup;
-      if (setup) begin
-        error_q    <= !mapped || (reg_req_i.write && (read_only || bad_value));
-        write_ok_q <= reg_req_i.write && mapped && !read_only && !bad_value;
-        rdata_q    <= reg_req_i.write ? '0 : read_data;
-      end else begin
-        error_q    <= 1'b0;
-        write_ok_q <= 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    reg_rsp_o        = '0;
-    reg_rsp_o.ready  = ready_q;
-    reg_rsp_o.rdata  = rdata_q;
-    reg_rsp_o.slverr = error_q;
-  end
+  cedar_reg_slave_rsp #(
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_rsp (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .reg_req_i  (reg_req_i),
+      .mapped_i   (mapped),
+      .read_only_i(read_only),
+      .bad_value_i(bad_value),
+      .read_data_i(read_data),
+      .write_o    (write),
+      .reg_rsp_o  (reg_rsp_o)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Access cycle: the write takes effect at its end; request fields are held stable
   // ---------------------------------------------------------------------------------------
-  logic write;
-  assign write = ready_q && write_ok_q && reg_req_i.sel && reg_req_i.enable;
 
   // The re-arm level of a self-trigger write, clamped to the code range.
   logic [SAMPLE_W-1:0] wr_level;
@@ -279,16 +261,6 @@ module cedar_wave_regs #(
   // ---------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------
-  // Ready comes only in the first access cycle of a transfer.
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ready_q |-> reg_req_i.sel && reg_req_i.enable)
-  else $error("cedar_wave_regs: ready outside an access phase");
-  // The block has no wait states: every access cycle is the first and the last.
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   reg_req_i.sel && reg_req_i.enable |-> ready_q)
-  else $error("cedar_wave_regs: access phase not answered in its first cycle");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) error_q |-> ready_q)
-  else $error("cedar_wave_regs: slave error outside ready");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {reg_req_i.sel, reg_req_i.enable}
   ))

@@ -11,5 +11,6 @@ rtl/wave/cedar_wave_ctrl.sv
 rtl/wave/cedar_wave_rings.sv
 rtl/wave/cedar_wave_readout.sv
 rtl/wave/cedar_wave_fifo.sv
+rtl/cedar_reg_slave_rsp.sv
 rtl/wave/cedar_wave_regs.sv
 rtl/wave/cedar_wave.sv

@@ -179,7 +179,8 @@ channels: bursts 9, 5 and 4 periods apart, 3440 of 3440 records), and sustains 1
 per sample period into an 8-block ring with grant high (specification: at most 1.975); the
 flush timeout pads a block 5998 cycles after it opened (1500 periods, window 5996 to 6012).
 
-Closure figures. `make coverage` (2026-12-19, in `.ci/run` on 8 cores; the 354 sim tests,
+Closure figures. `make coverage` (2026-12-19, in `.ci/run` on 8 cores, before the companions'
+register units came to share `cedar_reg_slave_rsp`; the 354 sim tests,
 companion blocks included): 99.2 % of lines (714 of 720) and 98.8 % of branches (950 of 962) of
 the RTL, every file at or above 90 % of lines and branches but `cedar_reg_decoder` (83.3 % of
 branches: one arm) and `cedar_tsync_edge_timing` (85.7 % of lines: one line), 81 of 81 cover

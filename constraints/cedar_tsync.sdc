@@ -1,18 +1,31 @@
-# cedar_tsync timing constraints: one 400 MHz clock, delays on every port (units: ps).
-# Port budgets as for cedar_daq: the strobe source, SRAM controller, register master and pads
-# use 40 % of the cycle.
+# cedar_tsync timing constraints: one 400 MHz clock, delays, driving cell and load on every port
+# (units: ps, fF). The specification's chapter of the block lists the figures per port group.
 set clk_period 2500
 create_clock -name clk -period $clk_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk]
 
-set io_delay [expr {0.4 * $clk_period}]
+# Maximum delays, as for cedar_daq:
+# the strobe source, SRAM controller, register master and pads use 40 % of the cycle.
+# Minimum delays: the driving parts' minimum clock-to-output and the receivers' hold time are
+# not known, so an input may change at the clock edge and an output must hold until it (0 ps).
+set io_max_delay [expr {0.4 * $clk_period}]
+set input_min_delay 0
+set output_min_delay 0
 set sync_inputs [list sample_strobe_i reg_req_i* mem_rsp_i*]
-set_input_delay $io_delay -clock clk [get_ports $sync_inputs]
-set_output_delay $io_delay -clock clk [all_outputs]
+set_input_delay -max $io_max_delay -clock clk [get_ports $sync_inputs]
+set_input_delay -min $input_min_delay -clock clk [get_ports $sync_inputs]
+set_output_delay -max $io_max_delay -clock clk [all_outputs]
+set_output_delay -min $output_min_delay -clock clk [all_outputs]
 
 # Asynchronous inputs: the pad reset enters only the reset synchronizer wrapper's flops, the
 # time pulse only the first flop of its synchronizer wrapper, so neither path has a timing
-# relation to clk; a delay is still set so the ports are constrained.
+# relation to clk; delays are still set so the ports are constrained.
 set async_inputs [list rst_ni time_pulse_i]
-set_input_delay $io_delay -clock clk [get_ports $async_inputs]
+set_input_delay -max $io_max_delay -clock clk [get_ports $async_inputs]
+set_input_delay -min $input_min_delay -clock clk [get_ports $async_inputs]
 set_false_path -from [get_ports $async_inputs]
+
+# Pads: every input but the clock is driven by a two-fold buffer, every output drives 10 fF
+# (a pad cell's input and its wire).
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 10 [all_outputs]

@@ -488,7 +488,10 @@ module cedar_channel_dp #(
   else $error("cedar_channel_dp: record from an invalid slot, a stopped period or bad fields");
   // verilator lint_on TICKCOUNT
 
-  // Each slot's active copies across the four stages, in the order of its shadow set.
+  // Each slot's active copies across the four stages, in the order of its shadow set. The
+  // check reads the stages' registers by hierarchical name, which a synthesis that keeps the
+  // hierarchy (the layout flow's) refuses, so it is left out of synthesis.
+`ifndef SYNTHESIS
   shadow_set_t [SLOTS-1:0] active_set;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_mix_check
@@ -509,5 +512,6 @@ module cedar_channel_dp #(
                      |-> active_set[slot] == shadow_set[slot])
     else $error("cedar_channel_dp: stages hold a mix of coefficient sets after a switch");
   end
+`endif
 
 endmodule

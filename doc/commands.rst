@@ -50,7 +50,10 @@ opcode command      arguments (N)                            reply payload
 0x06   stop         none (0)                                 timestamp of the first stopped
                                                              period, low, high (2)
 0x07   status       none (0)                                 9 counter words (below)
-0x08   channel cfg  channel, ``chan_cfg_t`` word (2)         apply timestamp low, high (2)
+0x08   channel cfg  channel, ``chan_cfg_t`` word (2); the    apply timestamp low, high (2)
+                    word: bit 0 enable, 1 negative, 7:4
+                    shift, 21:8 guard, 31:24 holdoff; other
+                    bits ignored
 0x09   reg          ``{write, 19'b0, block[3:0], reg[7:0]}`` read: the register's value (1);
                     (bit 31 write, other bits ignored),      write: none
                     write data (2)
@@ -131,10 +134,12 @@ code   name                   meaning
 Doorbell
 --------
 
-One command executes at a time. A rising edge of the synchronized doorbell while idle starts
-a command. An edge during execution is held, one deep, and starts the next command as soon as
-the current one has replied; an edge while one is already held is counted as a doorbell
-overrun and otherwise ignored.
+One command executes at a time, from the doorbell edge that starts it until its reply pulse
+ends, so every reply has a pulse of its own. A rising edge of the synchronized doorbell while
+idle starts a command. An edge during execution is held, one deep, and starts the next command
+as soon as the current one's reply pulse has ended; an edge while one is already held is
+counted as a doorbell overrun and otherwise ignored. A doorbell that is high when reset is
+released counts as a rising edge.
 
 Errors and their behaviour
 --------------------------

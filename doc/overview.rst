@@ -61,7 +61,8 @@ port                 dir    width     meaning
 ==================== ====== ========= ===================================================
 ``clk_i``            in     1         400 MHz core clock
 ``rst_ni``           in     1         asynchronous active-low reset (pad)
-``doorbell_i``       in     1         asynchronous; a rising edge starts a command
+``doorbell_i``       in     1         asynchronous, high and low for at least two cycles
+                                      each; a rising edge starts a command
 ``reply_irq_o``      out    1         pulse of ``irq_pulse_cycles``: reply written
 ``block_irq_o``      out    1         pulse of ``irq_pulse_cycles``: block exposed
 ``sample_strobe_o``  out    1         high one cycle in four; the deserializers load their

@@ -174,7 +174,9 @@ Rules, cycle by cycle:
 * The port request is the chosen master's request register passed through a multiplexer;
   ``port_req_o.req`` is high when a master is chosen. The choice depends only on the
   masters' request registers and the arbiter's own registers, never on ``gnt``, ``rvalid``
-  or ``rdata``, which drive only enables and one gate each on the way to the masters.
+  or ``rdata``, which drive only enables and one gate each on the way to the masters. The
+  arbiter's ``gnt`` follows the masters' requests of the same cycle, so a system that merges
+  blocks through it is timed as one design.
 * At each accepted read the master's index enters the tag FIFO (``MAX_READS_LIMIT`` entries);
   each ``rvalid`` with a read outstanding goes to the master at its head and pops it. An
   ``rvalid`` with none outstanding reaches no master and pulses ``proto_err_o``.

@@ -156,7 +156,8 @@ Coefficient banks and switching
 -------------------------------
 
 Each channel has an *active* set ``{k1, k2, threshold}`` plus channel configuration
-``{enable, negative, shift, guard, holdoff}``, reset to ``COEF_RESET`` and ``CHAN_CFG_RESET``,
+``{enable, negative, shift, guard, holdoff}``, reset to ``COEF_RESET`` (k1 = k2 = 0x4000,
+threshold 100) and ``CHAN_CFG_RESET`` (enabled, positive, shift 6, guard 64, holdoff 32),
 and a *shadow* copy written by the command controller.
 
 * Write: the controller presents ``bank_wr_valid_i`` with a ``bank_wr_t`` (channel, which

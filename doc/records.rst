@@ -207,6 +207,7 @@ Memory port protocol
 
 * A request is accepted in the cycle where ``req && gnt``. Until then ``req``, ``we``,
   ``addr`` and ``wdata`` are held stable. ``req`` never falls before its grant.
+* At the chip's port ``gnt`` must not depend on the same cycle's ``req``.
 * Grant may be withheld for any number of cycles.
 * Writes are committed in the order granted.
 * Reads return ``rvalid``/``rdata`` in request order, one cycle or more after the grant. At
@@ -275,6 +276,7 @@ word        contents
 6           timestamp high: ``T_H[47:32]`` in 15:0, zero above
 7           CRC-32 of the payload words 8..1023
 8..1023     payload: records (event) or counter words (stream); unused words ``PAD_WORD``
+            (0x00000000)
 =========== ============================================================================
 
 The CRC is CRC-32 as in zlib and IEEE 802.3 (reflected polynomial 0xEDB88320, initial value

@@ -273,12 +273,12 @@ its traces carry the short flag, and ``SHORT`` counts it.
 Dead time and lost triggers. ``LOST`` counts every lost trigger (two in one decision when an
 internal and an external one with ``L`` > 0 are both lost, or one of them besides an accepted
 one). ``DEAD`` counts the decisions at which no trigger could have been accepted (no live
-ring, or a window armed). The number of triggers lost since the previous accepted trigger
-(saturating at 65535) goes into every trace header of the next accepted window, and its traces
-carry the lost flag when it is not zero; an internal trigger lost at the decision that accepts
-an external one counts towards the window after. ``ACCEPTED`` counts accepted triggers; the *trigger
-number* in the header is the count of accepted triggers before this one (32 bits, wrapping;
-the first is 0).
+ring, or a window armed, the decision that freezes it included). The number of triggers lost
+since the previous accepted trigger (saturating at 65535) goes into every trace header of the
+next accepted window, and its traces carry the lost flag when it is not zero; an internal
+trigger lost at the decision that accepts an external one counts towards the window after.
+``ACCEPTED`` counts accepted triggers; the *trigger number* in the header is the count of
+accepted triggers before this one (32 bits, wrapping; the first is 0).
 
 A window's descriptor holds ``S``, ``P_a``, ``W_a``, the trigger timestamp ``T``, the trigger
 number, the source bits, the self-trigger channel set, the lost count and flags, and the
@@ -323,7 +323,8 @@ channels in ascending order; for each it reads the window's rows ``S .. S + W_a 
 pushes the words into the word FIFO; the FIFO feeds the block writer's word stream
 (``rec_first_i`` on header word 0, ``rec_len_i``, ``rec_ts_i`` and ``rec_drops_i`` from a
 side FIFO of record information). When every selected channel is done the ring is free (or
-live at once, if no ring is live).
+live at once, if no ring is live) from the second cycle after the last trace's drain cycle;
+the next frozen ring's readout chooses its first channel one cycle later.
 
 Per trace the readout spends one cycle choosing the channel, five cycles pushing the header,
 ``W_a`` cycles reading rows and one cycle letting the last pair reach the FIFO. It chooses a

@@ -198,11 +198,12 @@ in that cycle or before is in the window. From the next cycle the block is *over
 missing pulse is declared in the first overdue cycle in which no in-window run is in progress
 and no in-window edge event waits: a run that started in the window and is still being
 filtered, or is confirmed and waits for its class, is decided first (a glitch that ends the
-run lets the missing pulse be declared in the cycle after). Without waiting, the generated
-pulse's event is in cycle ``R_ref + hi + 2``; its local time ``E = R_ref + expected - 2`` is
-the expected time, ``tolerance`` cycles earlier. A run that starts after the window is decided
-after the generated pulse, against the new reference (it is then early). Generated pulses
-continue every ``expected`` cycles while pulses stay missing, in every state with a reference.
+run lets the missing pulse be declared in the cycle in which ``x`` is back at ``f``). Without
+waiting, the generated pulse's event is in cycle ``R_ref + hi + 2``; its local time
+``E = R_ref + expected - 2`` is the expected time, ``tolerance`` cycles earlier. A run that
+starts after the window is decided after the generated pulse, against the new reference (it is
+then early). Generated pulses continue every ``expected`` cycles while pulses stay missing, in
+every state with a reference.
 
 An edge event waits for its class for one cycle, or a few more when it waits across a change
 of the reference (its period is then recomputed from the new one). An edge confirmed while the
@@ -303,7 +304,8 @@ worth.
   ``A`` becomes ``A + S - 1 s``, keeping the time that has run since the expected time
   (the generated pulse's event is about ``tolerance`` cycles after the expected time).
 * Hence mission time never goes backwards, except at a pulse that loads a seconds value below
-  the previous seconds plus one (a time set by flight software).
+  the previous seconds plus one (a time set by flight software), or at the wrap of the seconds
+  count from 2^32 - 1 to 0.
 * After reset mission time starts at {0, 0} and runs; without a pulse it holds at
   {0, ``0xFFFFFFFF``} from one second on, and the first pulse (class first) makes it {1, 0},
   or {``SECONDS_NEXT``, 0} if written.
@@ -363,6 +365,8 @@ Register map
 Word addresses of the register port; RO read only, RW read and write, W write (reads 0).
 Values outside a register's legal range answer with ``slverr`` and change nothing. The block
 answers every access in its first access cycle.
+A read returns the values of its setup cycle. After a pulse event in cycle ``P``, ``STATUS``
+3:0, 23:16 and 31:24 show it from ``P``, ``STATUS`` 15:8 and 0x09 .. 0x0C from ``P + 2``.
 
 ======= ================ ==== ==================================================================
 address name             type contents
@@ -383,7 +387,8 @@ address name             type contents
 0x0A    PULSE_LT_HI      RO   17:16 ``p``, 15:0 ``n[47:32]`` (latched)
 0x0B    PULSE_PERIOD     RO   record word 3 of the last pulse (latched)
 0x0C    PULSE_SECONDS    RO   record word 0 of the last pulse (latched)
-0x0D    MT_SECONDS       RO   mission seconds; a read latches the fraction of the same cycle
+0x0D    MT_SECONDS       RO   the seconds of ``mission_time_o`` in the read's setup cycle; the
+                              read latches its fraction of that cycle
 0x0E    MT_FRACTION      RO   fraction latched by the last read of 0x0D
 0x0F    STEP             RO   fraction step ``S`` in use
 0x10    CNT_GOOD         RO   good pulses
@@ -408,4 +413,5 @@ Targets
   within the cycle.
 * Classes, lock state, holdover flag, seconds and records exactly as above under good, missing,
   early, late and glitching pulses, against a model written from this chapter.
-* Mission time never goes backwards outside a time set (asserted on ``mission_time_o``).
+* Mission time never goes backwards outside a time set or the wrap of the seconds count from
+  2^32 - 1 to 0 (asserted on ``mission_time_o``).

@@ -100,6 +100,46 @@ and ``reg_slverr_i`` high, so every register access answers ``ST_REG_SLVERR``, o
 ``reg_ready_i`` low and gets ``ST_REG_TIMEOUT``. All outputs except the SPI pins come from
 registers or from a multiplexer of registers (the memory request through the arbiter).
 
+Port timing
+~~~~~~~~~~~
+
+The timing constraints of ``cedar_daq`` clock ``clk_i`` with a period of 2500 ps and a clock
+uncertainty of 50 ps, and give every other port delays against that clock (ps after the edge)
+and a driving cell or a load:
+
+=============== ================== ========= ========= ===================== =========================
+group           ports              max delay min delay drive / load          reason
+=============== ================== ========= ========= ===================== =========================
+synchronous in  ``sample_i``,      1000      0         ``BUFx2_ASAP7_75t_R`` max: the board's
+                ``mem_gnt_i``,                         (pin ``Y``)           deserializers, SRAM
+                ``mem_rvalid_i``,                                            controller, register
+                ``mem_rdata_i``,                                             slaves and pads take 40 %
+                ``reg_ready_i``,                                             of the cycle; min: the
+                ``reg_rdata_i``,                                             driving parts' minimum
+                ``reg_slverr_i``                                             clock-to-output is not
+                                                                             known
+asynchronous in ``rst_ni``,        1000      0         ``BUFx2_ASAP7_75t_R`` false path: each enters
+                ``doorbell_i``,                        (pin ``Y``)           only the first flop of a
+                ``spi_sdio_i``                                               synchronizer wrapper
+                                                                             (``rst_ni`` only the
+                                                                             reset synchronizer's
+                                                                             asynchronous clear)
+outputs         every output       1000      0         10 fF                 max: the receivers and
+                                                                             pads take 40 % of the
+                                                                             cycle; min: minus the
+                                                                             receivers' hold time,
+                                                                             which is not known
+=============== ================== ========= ========= ===================== =========================
+
+So an output must be valid 2500 - 1000 - 50 = 1450 ps after the clock edge; an input arrives
+by 1000 ps after it, which leaves its path to the first flop 1450 ps less that flop's setup
+time; and an input may change right at the edge, so hold at the inputs is a real check: an
+input's path to its first flop must outlast the clock's delay to that flop plus the flop's hold
+time and the 50 ps uncertainty. The asynchronous inputs keep their delays, so every port is
+constrained, but their false path takes them out of both checks. These are the constraints' figures; ``make pnr`` is the
+target whose sign-off checks them (setup and hold slack at the WC and BC corners, and a delay
+on every port).
+
 Configuration struct
 --------------------
 

@@ -66,6 +66,26 @@ port          dir    width     meaning
 
 All outputs come from registers.
 
+Port timing. The timing constraints of ``cedar_tmr_store`` give its ports the figures of
+``cedar_daq``'s (:doc:`overview`, port timing): a 2500 ps clock with 50 ps of uncertainty and,
+per port group, delays in ps after the clock edge and a driving cell or a load:
+
+=============== ====================================== ========= ========= =====================
+group           ports                                  max delay min delay drive / load
+=============== ====================================== ========= ========= =====================
+synchronous in  ``reg_req_i``                          1000      0         ``BUFx2_ASAP7_75t_R``
+asynchronous in ``rst_ni``                             1000      0         ``BUFx2_ASAP7_75t_R``
+outputs         ``reg_rsp_o``, ``image_o``, ``irq_o``  1000      0         10 fF
+=============== ====================================== ========= ========= =====================
+
+The maximum delays leave 40 % of the cycle to the register master and the logic that takes
+``image_o``; the minimum delays are 0 because the driving parts' minimum clock-to-output and
+the receivers' hold time are not known. ``rst_ni`` enters only the reset synchronizer's
+asynchronous clear and has a false path. So an output must be valid 1450 ps after the edge, and
+hold at the inputs is a real check. These are the constraints' figures; ``make pnr`` is the
+target whose sign-off checks them, and it lays out ``cedar_daq`` only, so for this block they
+are not yet checked.
+
 Configuration struct
 --------------------
 

@@ -69,6 +69,29 @@ port                 dir    width     meaning
 
 ``trigger_i`` and ``sample_i`` are synchronous to ``clk_i``. All outputs come from registers.
 
+Port timing. The timing constraints of ``cedar_wave`` give its ports the figures of
+``cedar_daq``'s (:doc:`overview`, port timing): a 2500 ps clock with 50 ps of uncertainty and,
+per port group, delays in ps after the clock edge and a driving cell or a load:
+
+=============== ====================================== ========= ========= =====================
+group           ports                                  max delay min delay drive / load
+=============== ====================================== ========= ========= =====================
+synchronous in  ``sample_strobe_i``, ``sample_i``,     1000      0         ``BUFx2_ASAP7_75t_R``
+                ``trigger_i``, ``reg_req_i``,
+                ``mem_rsp_i``
+asynchronous in ``rst_ni``                             1000      0         ``BUFx2_ASAP7_75t_R``
+outputs         ``reg_rsp_o``, ``mem_req_o``,          1000      0         10 fF
+                ``irq_o``
+=============== ====================================== ========= ========= =====================
+
+The maximum delays leave 40 % of the cycle to the board's deserializers, the SRAM controller,
+the register master and the pads; the minimum delays are 0 because the driving parts' minimum
+clock-to-output and the receivers' hold time are not known. ``rst_ni`` enters only the reset
+synchronizer's asynchronous clear and has a false path. So an output must be valid 1450 ps
+after the edge, and hold at the inputs is a real check. These are the constraints' figures;
+``make pnr`` is the target whose sign-off checks them, and it lays out ``cedar_daq`` only, so
+for this block they are not yet checked.
+
 Configuration struct
 --------------------
 

@@ -69,6 +69,29 @@ port                 dir    width     meaning
 
 ``trigger_i`` and ``sample_i`` are synchronous to ``clk_i``. All outputs come from registers.
 
+Port timing. The timing constraints of ``cedar_wave`` give its ports the figures of
+``cedar_daq``'s (:doc:`overview`, port timing): a 2500 ps clock with 50 ps of uncertainty and,
+per port group, delays in ps after the clock edge and a driving cell or a load:
+
+=============== ====================================== ========= ========= =====================
+group           ports                                  max delay min delay drive / load
+=============== ====================================== ========= ========= =====================
+synchronous in  ``sample_strobe_i``, ``sample_i``,     1000      0         ``BUFx2_ASAP7_75t_R``
+                ``trigger_i``, ``reg_req_i``,
+                ``mem_rsp_i``
+asynchronous in ``rst_ni``                             1000      0         ``BUFx2_ASAP7_75t_R``
+outputs         ``reg_rsp_o``, ``mem_req_o``,          1000      0         10 fF
+                ``irq_o``
+=============== ====================================== ========= ========= =====================
+
+The maximum delays leave 40 % of the cycle to the board's deserializers, the SRAM controller,
+the register master and the pads; the minimum delays are 0 because the driving parts' minimum
+clock-to-output and the receivers' hold time are not known. ``rst_ni`` enters only the reset
+synchronizer's asynchronous clear and has a false path. So an output must be valid 1450 ps
+after the edge, and hold at the inputs is a real check. These are the constraints' figures;
+``make pnr`` is the target whose sign-off checks them, and it lays out ``cedar_daq`` only, so
+for this block they are not yet checked.
+
 Configuration struct
 --------------------
 
@@ -273,12 +296,12 @@ its traces carry the short flag, and ``SHORT`` counts it.
 Dead time and lost triggers. ``LOST`` counts every lost trigger (two in one decision when an
 internal and an external one with ``L`` > 0 are both lost, or one of them besides an accepted
 one). ``DEAD`` counts the decisions at which no trigger could have been accepted (no live
-ring, or a window armed). The number of triggers lost since the previous accepted trigger
-(saturating at 65535) goes into every trace header of the next accepted window, and its traces
-carry the lost flag when it is not zero; an internal trigger lost at the decision that accepts
-an external one counts towards the window after. ``ACCEPTED`` counts accepted triggers; the *trigger
-number* in the header is the count of accepted triggers before this one (32 bits, wrapping;
-the first is 0).
+ring, or a window armed, the decision that freezes it included). The number of triggers lost
+since the previous accepted trigger (saturating at 65535) goes into every trace header of the
+next accepted window, and its traces carry the lost flag when it is not zero; an internal
+trigger lost at the decision that accepts an external one counts towards the window after.
+``ACCEPTED`` counts accepted triggers; the *trigger number* in the header is the count of
+accepted triggers before this one (32 bits, wrapping; the first is 0).
 
 A window's descriptor holds ``S``, ``P_a``, ``W_a``, the trigger timestamp ``T``, the trigger
 number, the source bits, the self-trigger channel set, the lost count and flags, and the
@@ -323,7 +346,8 @@ channels in ascending order; for each it reads the window's rows ``S .. S + W_a 
 pushes the words into the word FIFO; the FIFO feeds the block writer's word stream
 (``rec_first_i`` on header word 0, ``rec_len_i``, ``rec_ts_i`` and ``rec_drops_i`` from a
 side FIFO of record information). When every selected channel is done the ring is free (or
-live at once, if no ring is live).
+live at once, if no ring is live) from the second cycle after the last trace's drain cycle;
+the next frozen ring's readout chooses its first channel one cycle later.
 
 Per trace the readout spends one cycle choosing the channel, five cycles pushing the header,
 ``W_a`` cycles reading rows and one cycle letting the last pair reach the FIFO. It chooses a

@@ -136,9 +136,9 @@ by 1000 ps after it, which leaves its path to the first flop 1450 ps less that f
 time; and an input may change right at the edge, so hold at the inputs is a real check: an
 input's path to its first flop must outlast the clock's delay to that flop plus the flop's hold
 time and the 50 ps uncertainty. The asynchronous inputs keep their delays, so every port is
-constrained, but their false path takes them out of both checks. These are the constraints' figures; ``make pnr`` is the
-target whose sign-off checks them (setup and hold slack at the WC and BC corners, and a delay
-on every port).
+constrained, but their false path takes them out of both checks. These are the constraints'
+figures; ``make pnr`` is the target whose sign-off checks them (setup and hold slack at the WC
+and BC corners, and a delay on every port).
 
 Configuration struct
 --------------------

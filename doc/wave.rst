@@ -346,8 +346,9 @@ channels in ascending order; for each it reads the window's rows ``S .. S + W_a 
 pushes the words into the word FIFO; the FIFO feeds the block writer's word stream
 (``rec_first_i`` on header word 0, ``rec_len_i``, ``rec_ts_i`` and ``rec_drops_i`` from a
 side FIFO of record information). When every selected channel is done the ring is free (or
-live at once, if no ring is live) from the second cycle after the last trace's drain cycle;
-the next frozen ring's readout chooses its first channel one cycle later.
+live at once, if no ring is live) from the second cycle after the last trace's drain cycle
+(after the choice that drops it, if the last trace is dropped; after the start, if the mask
+selects no channel); the next frozen ring's readout chooses its first channel one cycle later.
 
 Per trace the readout spends one cycle choosing the channel, five cycles pushing the header,
 ``W_a`` cycles reading rows and one cycle letting the last pair reach the FIFO. It chooses a

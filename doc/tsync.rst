@@ -353,9 +353,35 @@ flagged on the next). The last-pulse registers take every record, dropped or not
 values never decrease: a generated pulse's ``E`` is later than every earlier pulse's.
 
 Records reach memory when a block closes: full (254 records), ``flush_timeout``, the span
-limit, or ``CMD.flush`` (passed to the writer once no record is being offered). ``irq_o``
-pulses for ``irq_pulse_cycles`` at each block exposure, and at each pulse event when
-``CTRL.pulse_irq`` is set (the last-pulse registers are then valid).
+limit, or ``CMD.flush``. ``irq_o`` pulses for ``irq_pulse_cycles`` at each block exposure, and
+at each pulse event when ``CTRL.pulse_irq`` is set (the last-pulse registers are then valid).
+
+*Flush.* The record source passes the flush to the writer once no record is in flight, and
+from then until the writer's ``flush_done_o`` it offers no record, so the flush closes only the
+block open at its request and ends however long that block takes to write. A pulse event
+meanwhile is taken into the one-record buffer (or dropped if it is occupied, as above) and
+offered after ``flush_done_o``; it starts the next block.
+
+=========== ==============================================================================
+cycle       flush
+=========== ==============================================================================
+``A``       access cycle of the ``CMD`` write with bit 0 set
+``A + 1``   request at the record source; ``STATUS`` bit 7 high
+``C``       first cycle from ``A + 1`` with no record in flight (no pulse event in ``C``
+            or ``C - 1``, the buffer empty) and no earlier flush in progress
+``C + 1``   flush passed to the writer; no record offered from here
+``D``       the writer idle again: the cycle of the exposure of the block it was writing
+            (``block_exposed_o``), or ``C + 2`` if it was writing none (nothing exposed)
+``D + 1``   ``flush_done_o``; ``STATUS`` bit 7 high for the last time
+``D + 2``   a record taken into the buffer meanwhile is offered
+=========== ==============================================================================
+
+``STATUS`` bit 7 (flush pending) is thus high from the cycle after the ``CMD.flush`` write
+until the writer's ``flush_done_o``, so the ``STATUS`` read that follows the write sees it. A
+``CMD.flush`` written while a flush waits for ``C`` joins it; one written from ``C`` on, while
+the flush is in progress, is held (bit 7 stays high) and passed on after that flush is done,
+once no record is in flight: it closes the block that holds the records taken meanwhile, or
+exposes nothing if there were none.
 
 Register map
 ------------

@@ -197,6 +197,7 @@ module cedar_tsync #(
   logic                                               record_drop;
   logic                                               flush_req;
   logic                                               flush;
+  logic                                               flush_done;
   logic                                               flush_pend;
   logic                                               rec_valid;
   logic                  [                      31:0] rec_word;
@@ -217,6 +218,7 @@ module cedar_tsync #(
       .drop_o      (record_drop),
       .flush_req_i (flush_req),
       .flush_o     (flush),
+      .flush_done_i(flush_done),
       .flush_pend_o(flush_pend),
       .rec_valid_o (rec_valid),
       .rec_word_o  (rec_word),
@@ -231,7 +233,7 @@ module cedar_tsync #(
   logic block_exposed;
   logic block_irq;
 
-  // verilator lint_off PINCONNECTEMPTY  // no stream mode; the flush needs no completion
+  // verilator lint_off PINCONNECTEMPTY  // no stream mode
   cedar_block_writer #(
       .WCFG (WCFG),
       .req_t(req_t),
@@ -251,7 +253,7 @@ module cedar_tsync #(
       .stream_start_i (1'b0),
       .stream_blocks_i(32'd0),
       .flush_req_i    (flush),
-      .flush_done_o   (),
+      .flush_done_o   (flush_done),
       .streaming_o    (),
       .ring_full_o    (ring_full),
       .block_exposed_o(block_exposed),

@@ -1,7 +1,8 @@
 // cedar_tsync_record: time-correlation record of each pulse event. Corrects the run-start time
 // by the synchronizer latency (in two halves), builds the four record words and the last-pulse
 // set, holds one record for the block writer's word stream, drops and counts a record that
-// finds it occupied, and passes a flush on once no record is in flight.
+// finds it occupied, and passes a flush on once no record is in flight, offering nothing more
+// until the writer reports the flush done.
 module cedar_tsync_record (
     input  logic                                                       clk_i,
     input  logic                                                       rst_ni,
@@ -13,9 +14,10 @@ module cedar_tsync_record (
     // Last pulse, for the registers.
     output cedar_tsync_pkg::pulse_info_t                               last_o,
     output logic                                                       drop_o,
-    // Flush request from CMD, passed on to the writer.
+    // Flush request from CMD, passed on to the writer, and the writer's completion.
     input  logic                                                       flush_req_i,
     output logic                                                       flush_o,
+    input  logic                                                       flush_done_i,
     output logic                                                       flush_pend_o,
     // Word stream to the block writer.
     output logic                                                       rec_valid_o,
@@ -52,6 +54,8 @@ module cedar_tsync_record (
   logic                               drop_q;
   logic                               flush_pend_q;
   logic                               flush_q;
+  // From the flush passed on until the writer's flush_done: no record is offered.
+  logic                               flush_busy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -163,26 +167,38 @@ module cedar_tsync_record (
     endcase
   end
 
-  assign rec_valid_o = buf_valid_q;
+  // Held while a flush is in the writer, so that the flush closes only the block open at its
+  // request; a record taken into the buffer meanwhile is offered after flush_done.
+  assign rec_valid_o = buf_valid_q && !flush_busy_q;
   assign rec_first_o = (word_index_q == '0);
   assign rec_len_o   = cedar_pkg::REC_LEN_W'(RECORD_WORDS);
   assign rec_ts_o    = buf_ts_q;
   assign rec_drops_o = buf_drops_q;
 
   // ---------------------------------------------------------------------------------------
-  // Flush: passed on once no record is in flight, so the writer then finds nothing offered
+  // Flush: passed on once no record is in flight, so the writer then finds nothing offered,
+  // and only one at a time: a request while a flush waits to be passed on joins it; one while
+  // a flush is in the writer waits until that flush is done and the record path is empty.
   // ---------------------------------------------------------------------------------------
   logic in_flight;
-  assign in_flight = pe_valid_i || stage1_q || buf_valid_q;
+  logic flush_want;
+  logic flush_go;
+  assign in_flight  = pe_valid_i || stage1_q || buf_valid_q;
+  assign flush_want = flush_req_i || flush_pend_q;
+  assign flush_go   = flush_want && !in_flight && !flush_busy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flush_pend_q <= 1'b0;
       flush_q      <= 1'b0;
+      flush_busy_q <= 1'b0;
     end else begin
-      flush_q <= (flush_pend_q || flush_req_i) && !in_flight;
-      if (flush_req_i || flush_pend_q) begin
-        flush_pend_q <= in_flight;
+      flush_q      <= flush_go;
+      flush_pend_q <= flush_want && !flush_go;
+      if (flush_go) begin
+        flush_busy_q <= 1'b1;
+      end else if (flush_done_i) begin
+        flush_busy_q <= 1'b0;
       end
     end
   end
@@ -190,7 +206,8 @@ module cedar_tsync_record (
   assign last_o       = last_q;
   assign drop_o       = drop_q;
   assign flush_o      = flush_q;
-  assign flush_pend_o = flush_pend_q;
+  // Pending from the cycle after the CMD.flush write until the writer's flush_done.
+  assign flush_pend_o = flush_req_i || flush_pend_q || flush_busy_q;
 
   // ---------------------------------------------------------------------------------------
   // Assertions
@@ -225,7 +242,30 @@ module cedar_tsync_record (
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    stage1_q && chk_any_q |-> pulse_ts >= chk_last_ts_q)
   else $error("cedar_tsync_record: pulse time before the previous pulse's");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_o |-> !buf_valid_q)
-  else $error("cedar_tsync_record: flush passed on with a record offered");
+  // The flush is passed on only with nothing in flight: no record in the buffer or stage 1.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_o |-> !buf_valid_q && !stage1_q)
+  else $error("cedar_tsync_record: flush passed on with a record in flight");
+  // From the cycle the flush is passed on until the cycle of the writer's flush_done no word
+  // is offered; one flush at a time, and flush_done only for one passed on (a shadow flag
+  // kept only for these checks, set by flush_o and cleared after flush_done_i).
+  logic chk_flush_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_flush_q <= 1'b0;
+    end else if (flush_o) begin
+      chk_flush_q <= 1'b1;
+    end else if (flush_done_i) begin
+      chk_flush_q <= 1'b0;
+    end
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rec_valid_o && (flush_o || chk_flush_q)))
+  else $error("cedar_tsync_record: word offered while a flush is in progress");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_o |-> !chk_flush_q)
+  else $error("cedar_tsync_record: flush passed on before the previous one was done");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_done_i |-> chk_flush_q)
+  else $error("cedar_tsync_record: flush done without a flush passed on");
+  // STATUS shows the flush pending for as long as it is in progress.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_flush_q |-> flush_pend_o)
+  else $error("cedar_tsync_record: flush in progress not shown as pending");
 
 endmodule

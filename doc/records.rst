@@ -343,7 +343,11 @@ block (padded) at the first record boundary at which no word is offered, exposes
 pulses ``flush_done_o`` once it is idle with no word offered. Its source passes a flush on
 only when it will offer nothing more (the record feed waits until staging and its buffer are
 empty); the command controller asks for a flush only when no record can still arrive (see
-:doc:`commands`).
+:doc:`commands`). A source that has more records to come holds them from the cycle of
+``flush_req_i`` until ``flush_done_o``, as the companion blocks do: a word offered while the
+flush is pending (from ``flush_req_i`` to the cycle before ``flush_done_o``, through a stream
+block, a wait for a free slot and the exposure) would be taken into another block that the
+same flush closes. The writer asserts that none is.
 
 Sharing the writer is sound under three obligations on a source, which ``cedar_record_feed``
 meets:
@@ -354,4 +358,4 @@ meets:
 * every ``rec_ts_i`` is exact, and no record lies ``2^31`` periods or more before the first
   record of its block: the span limit bounds a block's time range only forward from ``T_H``
   (``cedar_daq``'s records lie at most ``long_pulse_limit`` periods before it);
-* it passes a flush on only when it will offer nothing more.
+* it passes a flush on only when it will offer nothing more until ``flush_done_o``.

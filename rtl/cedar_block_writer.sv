@@ -869,4 +869,12 @@ module cedar_block_writer #(
                    (req_addr_q == PRODUCER_ADDR && req_wdata_q == prod_q + 32'd1))
   else $error("cedar_block_writer: producer write with a wrong address or index");
 
+  // A source passes a flush on only when it will offer nothing more: no word is offered from
+  // the cycle of flush_req_i until the flush is done, the cycle of flush_done (flush_done_o
+  // follows one cycle later, when the source may offer again). The flush stays pending through
+  // a stream block, a wait for a free slot and the exposure of the closed block.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !((flush_req_i || flush_pend_q) && rec_valid_i))
+  else $error("cedar_block_writer: word offered while a flush is pending");
+
 endmodule

@@ -131,24 +131,39 @@ module cedar_tsync_mission_time #(
   // ---------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------
-  // Mission time never goes backwards, except two cycles after a pulse that loads seconds.
+  // Mission time never goes backwards, except two cycles after a pulse that loads seconds
+  // (seconds_q takes the pulse's value one cycle after it, mission_time_q one cycle later),
+  // and, in the same cycle after a pulse that counts the seconds on from 0xFFFFFFFF, by the
+  // wrap of the seconds count to 0 and nothing else.
   logic loaded_start_q;
   logic loaded_start_d_q;
+  logic wrap_start_q;
+  logic wrap_start_d_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       loaded_start_q   <= 1'b0;
       loaded_start_d_q <= 1'b0;
+      wrap_start_q     <= 1'b0;
+      wrap_start_d_q   <= 1'b0;
     end else begin
       loaded_start_q   <= second_start && load_pending_i;
       loaded_start_d_q <= loaded_start_q;
+      wrap_start_q     <= second_start && !load_pending_i && (seconds_q == '1);
+      wrap_start_d_q   <= wrap_start_q;
     end
   end
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
       rst_ni
-  ) && !loaded_start_d_q |-> mission_time_q >= $past(
+  ) && !loaded_start_d_q && !wrap_start_d_q |-> mission_time_q >= $past(
       mission_time_q
   ))
   else $error("cedar_tsync_mission_time: mission time went backwards");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) && wrap_start_d_q |-> mission_time_q.seconds == '0 && $past(
+      mission_time_q.seconds
+  ) == '1)
+  else $error("cedar_tsync_mission_time: seconds wrap other than 0xFFFFFFFF to 0");
   // The carry limit is always 2^32 - step, and the step is never zero.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    carry_limit_q == 32'd0 - step_q && step_q != '0)

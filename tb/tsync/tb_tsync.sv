@@ -41,6 +41,7 @@ module tb_tsync;
 
   assign tif.rst_sync_n = u_dut.rst_sync_n;
   assign tif.rec_valid = u_dut.rec_valid;
+  assign tif.rec_ready = u_dut.rec_ready;
 
   assign port_if.req = mem_req.req;
   assign port_if.we = mem_req.we;

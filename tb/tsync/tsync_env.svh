@@ -1,7 +1,8 @@
 // tsync_env: the per-cycle monitor (mission time, register port, pulse events and interrupt
 // against the C model), the time-pulse source with edges at any real-time offset, the block
 // checks against the model's blocks with the latched local time of every real pulse measured
-// against its true edge time, and the tests of the timestamp synchronizer bench.
+// against its true edge time, the block each CMD.flush closes, and the tests of the timestamp
+// synchronizer bench.
 
 typedef class tsync_env;
 
@@ -27,13 +28,31 @@ typedef struct {
   bit              dropped;
 } tsync_event_t;
 
+// One CMD.flush: its access cycle and the block it closes, the block open at the request
+// (-1: none open, so it exposes nothing), with that block's exposure.
+typedef struct {
+  longint unsigned cycle;
+  int              block;
+  bit              exposed;
+  longint unsigned exposed_cycle;
+  int unsigned     events_during;  // pulse events after the request, up to the exposure
+} tsync_flush_t;
+
 class tsync_env;
   localparam tsync_cfg_t CFG = TB_CFG;
   localparam longint unsigned CYCLE_PS = 2500;
   localparam longint unsigned PERIOD = longint'(CFG.expected_period);
   localparam longint unsigned TOL = longint'(CFG.tolerance);
   localparam int unsigned QUIET_CYCLES = 48;  // after an event before register reads
+  localparam int unsigned C_FIRST = 0, C_GOOD = 1, C_EARLY = 2, C_GEN = 3;
+  localparam int unsigned S_SEARCH = 0, S_TRACK = 1, S_LOCKED = 2, S_HOLDOVER = 3;
   localparam logic [31:0] STATUS_WRITER_BITS = 32'h0000_00C0;  // ring full, flush pending
+  localparam int unsigned STATUS_FLUSH_PENDING = 7;
+  localparam int unsigned BLOCK_RECORDS = PAYLOAD_WORDS / RECORD_WORDS;  // 254 records
+  // STATUS reads within this many cycles of a flush's request or of its block's exposure are
+  // not held to the flush-pending level (the flag's own latency).
+  localparam int unsigned FLUSH_FLAG_SLACK = 32;
+  localparam int unsigned FLUSH_POLL_CYCLES = 20;
 
   virtual tsync_if vif;
   cedar_sram_model sram;
@@ -45,8 +64,15 @@ class tsync_env;
   cedar_rng_pkg::cedar_rng rng;
   int unsigned seed;
   bit verbose;
-  bit flush_active;  // a flush is in effect at the writer
-  int unsigned flush_blocks_extra;
+  tsync_flush_t flushes[$];
+  int unsigned padded_blocks;
+  int unsigned full_blocks;
+  longint unsigned status_cycle[$];  // STATUS reads: access cycle and the flush-pending bit
+  bit status_flush[$];
+  bit [31:0] record_seconds[$];  // word 0 of every record of the exposed blocks, in order
+  // Record source: records the model gave it (not dropped) and words the writer took from it.
+  longint unsigned records_held_total;
+  longint unsigned words_taken;
 
   // ---- time base ----
   bit in_reset;
@@ -73,10 +99,13 @@ class tsync_env;
   int unsigned dropped_events;
   longint unsigned last_event_cycle;
   bit last_event_loaded;
+  bit last_event_counted;  // the last pulse event incremented the seconds count
   longint unsigned mt_prev;
   bit mt_prev_valid;
   longint unsigned mt_checked;
   int unsigned mt_backward_sets;
+  int unsigned mt_wraps;  // counted wraps of the seconds count, 2^32 - 1 to 0
+  longint unsigned mt_wrap_value;
   longint unsigned mt_hist[3];
   bit mt_resolve;
   longint unsigned mt_cand[3];
@@ -129,7 +158,10 @@ class tsync_env;
     blocks = ctm_dpi_blocks(model);
     watchdog_edges = 2_000_000;
     verbose = $test$plusargs("verbose");
-    flush_blocks_extra = 0;
+    padded_blocks = 0;
+    full_blocks = 0;
+    mt_wraps = 0;
+    mt_wrap_value = 0;
     edges_total = 0;
     resets_done = 0;
     in_reset = 1'b1;
@@ -176,9 +208,14 @@ class tsync_env;
   endfunction
 
   function void clear_run_state();
-    flush_active = 1'b0;
+    flushes.delete();
+    status_cycle.delete();
+    status_flush.delete();
+    records_held_total = 0;
+    words_taken = 0;
     last_event_cycle = 0;
     last_event_loaded = 1'b0;
+    last_event_counted = 1'b0;
     mt_prev_valid = 1'b0;
     mt_resolve = 1'b0;
     mt_cand_valid = 1'b0;
@@ -239,6 +276,7 @@ class tsync_env;
     int result;
     longint unsigned mt_dut;
     longint unsigned mt_model;
+    bit source_busy;
     edges_total++;
     if (edges_total > watchdog_edges) begin
       $fatal(1, "tb_tsync: watchdog: test did not finish in %0d cycles", watchdog_edges);
@@ -281,7 +319,10 @@ class tsync_env;
     if (vif.rst_sync_n !== 1'b1)
       $fatal(1, "tb_tsync: cycle %0d: internal reset not released", cycle);
 
-    // Mission time of this cycle, against the model; never backwards outside a time set.
+    // Mission time of this cycle, against the model; never backwards outside a time set or
+    // the counted wrap of the seconds count (Timestamp synchronizer, mission time: seconds:
+    // a pulse that does not load increments it by one, 32 bits wrapping). Either shows two
+    // cycles after the pulse event.
     mt_dut   = vif.mission_time;
     mt_model = ctm_dpi_mission_time(model);
     if ($isunknown(vif.mission_time) || mt_dut != mt_model) begin
@@ -289,11 +330,24 @@ class tsync_env;
              mt_model);
     end
     if (mt_prev_valid && mt_dut < mt_prev) begin
-      if (!(last_event_loaded && cycle == last_event_cycle + 2)) begin
+      bit at_pulse = (cycle == last_event_cycle + 2);
+      bit time_set = at_pulse && last_event_loaded;
+      bit counted_wrap = at_pulse && last_event_counted && mt_prev[63:32] == 32'hFFFF_FFFF &&
+          mt_dut[63:32] == 32'h0;
+      if (!time_set && !counted_wrap) begin
         $fatal(1, "tb_tsync: cycle %0d: mission time went backwards (%h -> %h)", cycle, mt_prev,
                mt_dut);
       end
-      mt_backward_sets++;
+      if (time_set) begin
+        mt_backward_sets++;
+      end else begin
+        mt_wraps++;
+        mt_wrap_value = mt_dut;
+        if (verbose) begin
+          $display("tb_tsync: cycle %0d: mission time %h -> %h, the counted seconds wrap", cycle,
+                   mt_prev, mt_dut);
+        end
+      end
     end
     mt_prev = mt_dut;
     mt_prev_valid = 1'b1;
@@ -304,9 +358,18 @@ class tsync_env;
     monitor_registers();
     check_irq();
 
-    result = ctm_dpi_step(model, vif.time_pulse === 1'b1, vif.rec_valid === 1'b1);
+    // The record source holds one record from its pulse event until the writer takes the
+    // record's last word, whether or not it offers it yet; a pulse event meanwhile drops its
+    // record (Timestamp synchronizer, time-correlation record).
+    source_busy = (records_held_total * RECORD_WORDS > words_taken);
+    if (vif.rec_valid === 1'b1 && vif.rec_ready === 1'b1) words_taken++;
+    result = ctm_dpi_step(model, vif.time_pulse === 1'b1, source_busy);
     if (result < 0) $fatal(1, "tb_tsync: model: %s", ctm_dpi_error(model));
     if (result == 1) on_event();
+    if (words_taken > records_held_total * RECORD_WORDS) begin
+      $fatal(1, "tb_tsync: cycle %0d: the writer took %0d record words, the model gave %0d records",
+             cycle, words_taken, records_held_total);
+    end
     if (mt_resolve) begin
       mt_cand[0] = mt_hist[0];
       mt_cand[1] = mt_hist[1];
@@ -349,11 +412,18 @@ class tsync_env;
                cycle, req.wdata, addr, rsp.slverr, expect_err);
       end
       if (expect_err == 0 && addr == int'(REG_CMD) && req.wdata[CMD_FLUSH]) begin
-        int closed = ctm_dpi_flush(model);
-        if (closed != 0) flush_active = 1'b1;
+        // The flush closes the block open at its request (Timestamp synchronizer,
+        // time-correlation record; Record path, memory and blocks: block writer, flush).
+        tsync_flush_t flush;
+        flush.cycle = cycle;
+        flush.block = ctm_dpi_flush(model) != 0 ? int'(cbm_dpi_produced(blocks)) - 1 : -1;
+        flush.exposed = 1'b0;
+        flush.exposed_cycle = 0;
+        flush.events_during = 0;
+        flushes.push_back(flush);
         if (verbose) begin
-          $display("tb_tsync: cycle %0d: CMD.flush (model closes %0d block, %0d pending)", cycle,
-                   closed, cbm_dpi_pending(blocks));
+          $display("tb_tsync: cycle %0d: CMD.flush (closes block %0d, %0d pending)", cycle,
+                   flush.block, cbm_dpi_pending(blocks));
         end
       end
       if (expect_err == 0 && addr == int'(REG_CTRL)) begin
@@ -386,6 +456,10 @@ class tsync_env;
           end
         end else begin
           logic [31:0] mask = (addr == int'(REG_STATUS)) ? ~STATUS_WRITER_BITS : '1;
+          if (addr == int'(REG_STATUS)) begin
+            status_cycle.push_back(cycle);
+            status_flush.push_back(rsp.rdata[STATUS_FLUSH_PENDING]);
+          end
           if ($isunknown(rsp.rdata) || (rsp.rdata & mask) != (want & mask)) begin
             $fatal(1, "tb_tsync: cycle %0d: register 0x%02h reads 0x%08h, model 0x%08h", cycle,
                    addr, rsp.rdata, want);
@@ -445,8 +519,14 @@ class tsync_env;
     events.push_back(event_info);
     class_count[event_info.pulse_class]++;
     if (event_info.dropped) dropped_events++;
-    last_event_cycle  = cycle;
-    last_event_loaded = event_info.words[2][24+4];
+    last_event_cycle   = cycle;
+    last_event_loaded  = event_info.words[2][24+4];
+    last_event_counted = event_info.pulse_class != C_EARLY && !last_event_loaded;
+    if (!event_info.dropped) records_held_total++;
+    if (verbose) begin
+      $display("tb_tsync: cycle %0d: pulse event, class %0d, seconds %08h, dropped %0b", cycle,
+               event_info.pulse_class, event_info.words[0], event_info.dropped);
+    end
     if (pulse_irq_on) irq_due.push_back(cycle);
     if (event_info.pulse_class != 3) begin
       longint unsigned edge_ps;
@@ -477,9 +557,21 @@ class tsync_env;
   // its true edge time.
   // ---------------------------------------------------------------------------------------
   function void check_block(cedar_block blk);
-    int unsigned count;
+    int unsigned count = blk.words[2];
+    bit padded = blk.words[3][BLK_FLAG_PADDED];
     last_exposed_cycle = cycle;
     ctm_dpi_block_exposed(model);
+    // A block closes full (254 records, not padded) or padded at a close condition, with at
+    // least one record (Record path, memory and blocks: block format).
+    if (count == 0 || count > BLOCK_RECORDS || padded != (count < BLOCK_RECORDS)) begin
+      $fatal(1, "tb_tsync: cycle %0d: block %0d holds %0d records with the padded flag %0b", cycle,
+             blk.block_number, count, padded);
+    end
+    if (padded) padded_blocks++;
+    else full_blocks++;
+    // With flush_timeout 0 and runs far shorter than the span limit, the only close condition
+    // is CMD.flush: a padded block is the one a flush closed, one block per flush.
+    if (padded && CFG.flush_timeout == 0) check_flushed_block(blk);
     if (cbm_dpi_pending(blocks) == 0) begin
       $fatal(
           1,
@@ -506,18 +598,6 @@ class tsync_env;
     end
     cbm_dpi_pop(blocks);
     blocks_checked++;
-    // The writer ends a flush only when it is idle with no word offered (Record path, memory
-    // and blocks: block writer, flush): a record offered while it still writes the flushed
-    // block is taken and closed in a block of its own.
-    if (flush_active && cbm_dpi_pending(blocks) == 0) begin
-      if (cbm_dpi_open_records(blocks) != 0) begin
-        void'(cbm_dpi_close(blocks));
-        flush_blocks_extra++;
-      end else begin
-        flush_active = 1'b0;
-      end
-    end
-    count = blk.words[2];
     if (verbose) begin
       $display("tb_tsync: cycle %0d: block %0d exposed, %0d records, flags %0h", cycle,
                blk.block_number, count, blk.words[3]);
@@ -527,7 +607,39 @@ class tsync_env;
       bit [31:0] word2 = blk.words[base+2];
       longint unsigned local_time = {word2[15:0], blk.words[base+1], word2[17:16]};
       records_checked++;
+      record_seconds.push_back(blk.words[base]);
       if (word2[24+2] == 1'b0) check_accuracy(local_time);
+    end
+  endfunction
+
+  // A padded block against the flushes: it must be the block open at a flush's request.
+  function void check_flushed_block(cedar_block blk);
+    int found = -1;
+    foreach (flushes[index]) if (flushes[index].block == int'(blk.block_number)) found = index;
+    if (found < 0) begin
+      string last = "no flush yet";
+      if (flushes.size() > 0) begin
+        tsync_flush_t flush = flushes[flushes.size()-1];
+        last =
+            $sformatf("the last flush, at cycle %0d, closed block %0d", flush.cycle, flush.block);
+      end
+      $fatal(
+          1,
+          "tb_tsync: cycle %0d: block %0d exposed padded with %0d records, closed by no flush (%s)",
+          cycle, blk.block_number, blk.words[2], last);
+    end
+    if (flushes[found].exposed) begin
+      $fatal(1, "tb_tsync: cycle %0d: block %0d exposed twice", cycle, blk.block_number);
+    end
+    flushes[found].exposed = 1'b1;
+    flushes[found].exposed_cycle = cycle;
+    foreach (events[index]) begin
+      if (events[index].cycle > flushes[found].cycle) flushes[found].events_during++;
+    end
+    if (verbose) begin
+      $display(
+          "tb_tsync: cycle %0d: block %0d closed by the flush of cycle %0d, %0d pulse events since",
+          cycle, blk.block_number, flushes[found].cycle, flushes[found].events_during);
     end
   endfunction
 
@@ -660,6 +772,12 @@ class tsync_env;
     end
     read_all();
     consumer.final_check();
+    foreach (flushes[index]) begin
+      if (flushes[index].block >= 0 && !flushes[index].exposed) begin
+        $fatal(1, "tb_tsync: block %0d, closed by the flush of cycle %0d, was never exposed",
+               flushes[index].block, flushes[index].cycle);
+      end
+    end
     if (mt_checked == 0) $fatal(1, "tb_tsync: no mission time checked");
     if (need_records && (records_checked == 0 || blocks_checked == 0)) begin
       $fatal(1, "tb_tsync: no record checked in a block");
@@ -671,6 +789,8 @@ class tsync_env;
     $display(
         "tb_tsync: %0d register reads and %0d writes checked (%0d slverr), %0d cycles of mission time checked, %0d time sets backwards",
         reg_reads_checked, reg_writes_checked, slverr_checked, mt_checked, mt_backward_sets);
+    $display("tb_tsync: %0d flushes, %0d padded and %0d full blocks, %0d counted seconds wraps",
+             flushes.size(), padded_blocks, full_blocks, mt_wraps);
     if (accuracy_checked > 0) begin
       $display(
           "tb_tsync: local time of %0d real pulses: true edge minus start of the latched cycle %0d .. %0d ps; worst error %0.4f cycles (target below 1)",
@@ -740,9 +860,6 @@ class tsync_env;
       end
     end
   endfunction
-
-  localparam int unsigned C_FIRST = 0, C_GOOD = 1, C_EARLY = 2, C_GEN = 3;
-  localparam int unsigned S_SEARCH = 0, S_TRACK = 1, S_LOCKED = 2, S_HOLDOVER = 3;
 
   // Lock and holdover with N = M = 3: acquire, lock, holdover through two misses, relock,
   // loss to SEARCH after three, generated pulses in SEARCH, reacquire, an early pulse and a

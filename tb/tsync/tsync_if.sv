@@ -1,5 +1,6 @@
-// tsync_if: the timestamp synchronizer's pins as the bench drives and watches them, and two
-// internal signals it watches: the synchronized reset and the record offer to the writer.
+// tsync_if: the timestamp synchronizer's pins as the bench drives and watches them, and the
+// internal signals it watches: the synchronized reset and the record source's word stream
+// handshake with the writer.
 interface tsync_if (
     input logic clk_i
 );
@@ -14,5 +15,6 @@ interface tsync_if (
   // Watched inside the block.
   logic                           rst_sync_n;
   logic                           rec_valid;
+  logic                           rec_ready;
 
 endinterface

@@ -89,6 +89,7 @@ module tb_tsync_sys;
   assign tif.sample_strobe = pins.sample_strobe;
   assign tif.rst_sync_n = u_tsync.rst_sync_n;
   assign tif.rec_valid = u_tsync.rec_valid;
+  assign tif.rec_ready = u_tsync.rec_ready;
   assign tmem.req = tsync_req.req;
   assign tmem.we = tsync_req.we;
   assign tmem.addr = tsync_req.addr;

@@ -822,6 +822,9 @@ class tsync_env;
       "drops": test_drops();
       "reset_op": test_reset_op();
       "long": test_long();
+      "flush_pulse": test_flush_pulse();
+      "flush_slow_grant": test_flush_slow_grant();
+      "seconds_wrap": test_seconds_wrap();
       default: $fatal(1, "tb_tsync: unknown test %s", name);
     endcase
   endtask
@@ -1261,6 +1264,250 @@ class tsync_env;
     wait_cycles(2 * PERIOD);
     if (blocks_checked < 4) $fatal(1, "tb_tsync: long: %0d blocks", blocks_checked);
     finish();
+  endtask
+
+  // ---- flushes near pulse events ----
+  // Waits until the model has seen `count` pulse events since the test began, then a quiet
+  // stretch.
+  task wait_event_count(int unsigned count, int unsigned quiet = QUIET_CYCLES);
+    while (events.size() < count) @(posedge vif.clk_i);
+    wait_cycles(quiet);
+  endtask
+
+  // Cycle of the pulse event of the pin's index-th active edge (latency W + 4).
+  function longint unsigned pulse_event_cycle(int index);
+    return pin_edge_cycle(index) + longint'(CFG.filter_width) + 4;
+  endfunction
+
+  // CMD.flush; returns its index in the flush list.
+  task flush_request(output int index);
+    index = flushes.size();
+    write_reg(REG_CMD, 32'h1);
+    if (flushes.size() != index + 1) $fatal(1, "tb_tsync: the flush write was not seen");
+  endtask
+
+  // The end of a flush, with a cycle watchdog: the block open at its request exposed (none if
+  // none was open) and STATUS.flush pending back at 0, within `limit` cycles of the request.
+  task wait_flush_end(int index, longint unsigned limit);
+    longint unsigned deadline = flushes[index].cycle + limit;
+    logic [31:0] status;
+    forever begin
+      regs.read(REG_STATUS, status);
+      if ((flushes[index].block < 0 || flushes[index].exposed) && !status[STATUS_FLUSH_PENDING])
+        break;
+      if (cycle > deadline) begin
+        string state = "not exposed";
+        if (flushes[index].exposed) state = "exposed";
+        $fatal(
+            1,
+            "tb_tsync: cycle %0d: the flush of cycle %0d has not ended after %0d cycles (block %0d %s, STATUS.flush pending %0b)",
+            cycle, flushes[index].cycle, limit, flushes[index].block, state,
+            status[STATUS_FLUSH_PENDING]);
+      end
+      wait_cycles(FLUSH_POLL_CYCLES);
+    end
+  endtask
+
+  // Flush `lead` cycles before the pulse event of the pin's edge `pulse`, with a block open.
+  task flush_before(int pulse, longint unsigned lead, output int index);
+    wait_until_cycle(pulse_event_cycle(pulse) - lead - 2);
+    flush_request(index);
+    if (flushes[index].block < 0) begin
+      $fatal(1, "tb_tsync: cycle %0d: no block open at the flush before pulse %0d", cycle, pulse);
+    end
+  endtask
+
+  // Every STATUS read against the flushes: flush pending from the request until the flushed
+  // block is exposed, and clear outside every flush, FLUSH_FLAG_SLACK cycles allowed at each
+  // end.
+  function void check_flush_status();
+    foreach (status_cycle[read]) begin
+      longint unsigned at_cycle = status_cycle[read];
+      bit busy = 1'b0;
+      bit near = 1'b0;
+      foreach (flushes[index]) begin
+        tsync_flush_t flush = flushes[index];
+        longint unsigned ends = flush.cycle;
+        if (flush.block >= 0) ends = flush.exposed ? flush.exposed_cycle : cycle;
+        if (at_cycle >= flush.cycle + FLUSH_FLAG_SLACK && at_cycle + FLUSH_FLAG_SLACK <= ends)
+          busy = 1'b1;
+        if (at_cycle >= flush.cycle && at_cycle <= ends + FLUSH_FLAG_SLACK) near = 1'b1;
+      end
+      if (busy && !status_flush[read]) begin
+        $fatal(1, "tb_tsync: STATUS read at cycle %0d shows no flush pending during a flush",
+               at_cycle);
+      end
+      if (!near && status_flush[read]) begin
+        $fatal(1, "tb_tsync: STATUS read at cycle %0d shows a flush pending outside every flush",
+               at_cycle);
+      end
+    end
+  endfunction
+
+  function int unsigned flushes_closing();
+    int unsigned count = 0;
+    foreach (flushes[index]) if (flushes[index].block >= 0) count++;
+    return count;
+  endfunction
+
+  function int unsigned flushes_with_events();
+    int unsigned count = 0;
+    foreach (flushes[index])
+    if (flushes[index].block >= 0 && flushes[index].events_during > 0) count++;
+    return count;
+  endfunction
+
+  // Flush less than one block write (about 1025 cycles with grant high) before a pulse event:
+  // the flushed block holds the records before the request, padded; the event's record
+  // starts the next block, which no flush closes short. Five such flushes; one more whose
+  // pulse event comes only after the flushed block's exposure, followed by a flush with
+  // nothing open (it exposes nothing); then a block filled to 254 records. Grant always high.
+  task test_flush_pulse();
+    localparam int FILL_FROM = 12;
+    int pulses = FILL_FROM + int'(BLOCK_RECORDS) + 3;
+    longint unsigned at_cycle = cycle + 300;
+    int index;
+    watchdog_edges = (pulses + 4) * (PERIOD + 200) + 200_000;
+    sram.set_grant(100, 1);
+    for (int pulse = 0; pulse < pulses; pulse++) begin
+      plan_pulse(at_cycle + longint'(pulse) * PERIOD + longint'(rand_jitter(100)), random_offset(),
+                 rand_range(20, 300));
+    end
+    start_plan();
+    for (int pulse = 0; pulse <= FILL_FROM; pulse++) begin
+      if (pulse inside {2, 4, 6, 8, FILL_FROM}) begin
+        flush_before(pulse, rand_range(20, 950), index);
+        wait_flush_end(index, 4000);
+      end else if (pulse == 10) begin
+        flush_before(pulse, rand_range(1300, 1700), index);
+        wait_flush_end(index, 4000);
+        flush_request(index);
+        if (flushes[index].block >= 0) $fatal(1, "tb_tsync: a block open at the second flush");
+        wait_flush_end(index, 200);
+      end
+      wait_event_count(pulse + 1);
+      read_all();
+    end
+    for (int pulse = FILL_FROM + 1; pulse < pulses; pulse++) begin
+      wait_event_count(pulse + 1, 0);
+      if (pulse % 64 == 0) begin
+        wait_cycles(QUIET_CYCLES);
+        read_all();
+      end
+    end
+    if (full_blocks == 0) $fatal(1, "tb_tsync: flush_pulse: no block filled to 254 records");
+    finish();
+    check_flush_status();
+    if (flushes_with_events() < 5) begin
+      $fatal(1, "tb_tsync: flush_pulse: %0d flushes with a pulse event during the flushed block",
+             flushes_with_events());
+    end
+    if (padded_blocks != flushes_closing()) begin
+      $fatal(1, "tb_tsync: flush_pulse: %0d padded blocks for %0d flushes with a block open",
+             padded_blocks, flushes_closing());
+    end
+  endtask
+
+  // Flush shortly before a pulse event, with writing the flushed block outlasting a pulse
+  // period: grant withheld for 1.2 .. 1.4 and for 2.2 .. 2.4 periods, then a slow random grant
+  // (30 %, bursts up to 16 cycles) until the flush has ended and two periods more. The
+  // record source holds the first later record; the records of pulse events while it is held
+  // drop (counted, flagged on the next record). Each flush ends within a bound.
+  task test_flush_slow_grant();
+    int pulses = 24;
+    longint unsigned at_cycle = cycle + 300;
+    int index;
+    watchdog_edges = (pulses + 4) * (PERIOD + 200) + 400_000;
+    for (int pulse = 0; pulse < pulses; pulse++) begin
+      plan_pulse(at_cycle + longint'(pulse) * PERIOD + longint'(rand_jitter(100)), random_offset(),
+                 rand_range(20, 300));
+    end
+    start_plan();
+    for (int pulse = 0; pulse < pulses; pulse++) begin
+      if (pulse == 2 || pulse == 6) begin
+        longint unsigned hold = (pulse == 2 ? 1 : 2) * PERIOD + rand_range(2000, 4000);
+        flush_before(pulse, rand_range(100, 600), index);
+        fork
+          begin
+            sram.withhold_until = 1'b1;
+            wait_cycles(hold);
+            sram.withhold_until = 1'b0;
+          end
+        join_none
+        wait_flush_end(index, hold + 6000);
+      end else if (pulse == 12) begin
+        flush_before(pulse, rand_range(100, 600), index);
+        sram.set_grant(30, 16);
+        wait_flush_end(index, 8 * PERIOD);
+        wait_cycles(2 * PERIOD);
+        sram.set_grant(70, 6);
+      end
+      wait_event_count(pulse + 1);
+      read_all();
+    end
+    finish();
+    check_flush_status();
+    foreach (flushes[flush]) begin
+      if (flush < 3 && flushes[flush].exposed_cycle - flushes[flush].cycle <= PERIOD) begin
+        $fatal(1, "tb_tsync: flush_slow_grant: the flush of cycle %0d ended within one period",
+               flushes[flush].cycle);
+      end
+    end
+    if (flushes_with_events() < 3 || dropped_events == 0) begin
+      $fatal(1, "tb_tsync: flush_slow_grant: %0d flushes with a pulse event meanwhile, %0d drops",
+             flushes_with_events(), dropped_events);
+    end
+    if (padded_blocks != flushes_closing()) begin
+      $fatal(1, "tb_tsync: flush_slow_grant: %0d padded blocks for %0d flushes with a block open",
+             padded_blocks, flushes_closing());
+    end
+  endtask
+
+  // Seconds wrap: SECONDS_NEXT = 0xFFFFFFFE after reset, good pulses 30 cycles wide every
+  // 10,000 +- 100 cycles from cycle 1,000: seconds 0xFFFFFFFE (loaded), 0xFFFFFFFF, then
+  // counted on through the wrap to 0, 1, 2, ...; mission time {0, 0} two cycles after the
+  // wrapping pulse's event.
+  task test_seconds_wrap();
+    int pulses = 6;
+    longint unsigned at_cycle = 1000;
+    watchdog_edges = (pulses + 3) * (PERIOD + 200) + 200_000;
+    write_reg(REG_SECONDS_NEXT, 32'hFFFF_FFFE);
+    for (int pulse = 0; pulse < pulses; pulse++) begin
+      plan_pulse(at_cycle, random_offset(), 30);
+      at_cycle += PERIOD + longint'(rand_jitter(100));
+    end
+    start_plan();
+    for (int pulse = 0; pulse < pulses; pulse++) begin
+      wait_event_count(pulse + 1);
+      read_all();
+    end
+    foreach (events[index]) begin
+      bit [31:0] seconds = 32'hFFFF_FFFE + 32'(index);
+      int unsigned pulse_class = index == 0 ? C_FIRST : C_GOOD;
+      if (events[index].words[0] != seconds || events[index].pulse_class != pulse_class ||
+          events[index].words[2][24+4] != (index == 0)) begin
+        $fatal(
+            1,
+            "tb_tsync: seconds_wrap: event %0d: seconds %08h class %0d flags %02h, specified %08h class %0d",
+            index, events[index].words[0], events[index].pulse_class,
+            events[index].words[2][31:24], seconds, pulse_class);
+      end
+    end
+    if (mt_wraps != 1 || mt_wrap_value != 64'h0) begin
+      $fatal(1, "tb_tsync: seconds_wrap: %0d counted wraps seen, mission time %h after it",
+             mt_wraps, mt_wrap_value);
+    end
+    finish();
+    // Generated pulses after the last one count on as well.
+    foreach (record_seconds[index]) begin
+      if (record_seconds[index] != 32'hFFFF_FFFE + 32'(index)) begin
+        $fatal(1, "tb_tsync: seconds_wrap: record %0d carries seconds %08h, specified %08h", index,
+               record_seconds[index], 32'hFFFF_FFFE + 32'(index));
+      end
+    end
+    if (record_seconds.size() < pulses) begin
+      $fatal(1, "tb_tsync: seconds_wrap: %0d records in blocks", record_seconds.size());
+    end
   endtask
 
   // Register map: reset values, legal and refused writes at the range limits, read-only and

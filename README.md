@@ -166,7 +166,7 @@ design's assertions on.
 | `top` | `cedar_daq` in four configurations (default; 13 channels; 1 channel with a flush timeout; 5 channels with a 64-block ring), each register port through `cedar_reg_decoder` to register-file slave models | 51 | end to end with the payload-computer, SRAM, SPI part and register models and the scoreboard: echo, stream, full rate (zero dropped samples, records bit-exact), simultaneous pulses, coefficient change mid-pulse, bank writes held while the bank is busy, SPI read and write, refused byte, bad commands, grant withheld until staging fills, ring full and wrap, flush timeout, doorbell edge at every cycle of the reply pulse, counter saturation by presets, the record rate, register access, reset in operation, random initial state, random mixes |
 | `wave`, `wave_sys` | cedar_wave (16 and 1 channels); cedar_wave beside cedar_daq | 43 + 2 | see [cedar_wave](#waveform-window-capture-cedar_wave) |
 | `coinc`, `coinc_sys` | cedar_coinc (16 and 5 channels); cedar_coinc driving cedar_wave | 34 + 2 | see [cedar_coinc](#coincidence-trigger-cedar_coinc) |
-| `tsync`, `tsync_sys` | cedar_tsync; cedar_tsync beside cedar_daq | 19 + 2 | see [cedar_tsync](#timestamp-synchronizer-cedar_tsync) |
+| `tsync`, `tsync_sys` | cedar_tsync; cedar_tsync beside cedar_daq | 25 + 2 | see [cedar_tsync](#timestamp-synchronizer-cedar_tsync) |
 | `tmr` | cedar_tmr_store (four configurations) | 37 | see [cedar_tmr_store](#triple-redundant-configuration-store-cedar_tmr_store) |
 
 Measured figures of cedar_daq, from `make test` (logs in `build/sim/logs/`): the datapath keeps
@@ -251,12 +251,13 @@ N good pulses, lost after M misses. Mission time {seconds, 32-bit fraction} runs
 at a step a divider computes from the measured period, never backwards. One four-word
 time-correlation record per pulse goes to its own ring (block type 0x06), with an interrupt.
 Specification: timestamp synchronizer. Top `cedar_tsync`, files `rtl/tsync/`. Tests:
-`tb/tsync` (19: edges at random offsets inside the clock period, drift, jitter, early, late,
+`tb/tsync` (25: edges at random offsets inside the clock period, drift, jitter, early, late,
 missing and glitching pulses, lock and holdover sequences, seconds loaded late and not at all,
-register map, drops, reset in operation, random initial state, a long run; mission time
-checked against the C model every cycle) and `tb/tsync_sys` (2: beside cedar_daq, records
-mapped to mission time). Measured: the latched local time lies within one cycle of the true
-edge for every pulse (worst 0.9996 cycles over 1,062 pulses).
+the seconds wrap, register map, drops, flushes just before pulse events and under withheld
+grant, reset in operation, random initial state, a long run; mission time checked against the
+C model every cycle) and `tb/tsync_sys` (2: beside cedar_daq, records mapped to mission time).
+Measured: the latched local time lies within one cycle of the true edge for every pulse (worst
+0.9996 cycles over 1,062 pulses).
 
 ### Triple-redundant configuration store (`cedar_tmr_store`)
 
@@ -348,10 +349,16 @@ initial state; random mixes). Layout-flow synthesis by hand before placement (no
   cedar_daq's register master through the decoder to the companions' register ports, and none
   merges every block's memory port through one `cedar_mem_arbiter` (the two-block benches give
   each block its own SRAM model; the top-level bench uses register-file slave models).
-- cedar_tsync: if writing a block takes longer than one pulse period, every later record is
-  closed alone in a padded block and a flush requested meanwhile does not end (seen at 50 %
-  grant with the bench's short periods; at one pulse a second it needs a memory that takes more
-  than a second per block). The wrap of the 32-bit seconds count is not specified or tested; a
+- cedar_tsync: a pulse event while the block closed by a CMD.flush is still being written
+  gives a second padded block holding that event's record alone, and if writing a block takes
+  longer than one pulse period, every later record is closed alone in a padded block and a
+  flush requested meanwhile does not end (seen at 50 % grant with the bench's short periods; at
+  one pulse a second it needs a memory that takes more than a second per block).
+  `tsync_flush_pulse`, `tsync_flush_pulse_2`, `tsync_flush_slow_grant` and
+  `tsync_flush_slow_grant_3` (xfail) fail on it, and so does `tsync_long`, one of whose flushes
+  meets a pulse event during the flushed block's write. At the counted wrap of the 32-bit
+  seconds count (2^32 - 1 to 0) the design's assertion that mission time never goes backwards
+  fires and stops the simulation (`tsync_seconds_wrap`, `tsync_seconds_wrap_2`, xfail). A
   filter width of 1 with the pin toggling every cycle is not modelled; the case of the first
   synchronizer flop missing an edge (latched one cycle late) never occurs in simulation.
 - cedar_tmr_store: the output registers (`image_q`, the register response and `irq_q`) and

@@ -117,6 +117,27 @@ foreach corner $corners {
   }
 }
 
+# The ports' own worst paths, read apart from the internal ones: an input may change at the
+# clock edge (minimum delay 0), so hold at the inputs is the check that the ports' buffers meet.
+foreach corner $corners {
+  foreach {check min_max} {setup max hold min} {
+    foreach {side ports} [list inputs [list -from [all_inputs -no_clocks]] \
+        outputs [list -to [all_outputs]]] {
+      set paths [find_timing_paths {*}$ports -path_delay $min_max -corner $corner \
+        -group_path_count 1]
+      if {[llength $paths] == 0} {
+        fail "$corner $check: no timed path at the $side"
+        continue
+      }
+      set worst [get_property [lindex $paths 0] slack]
+      puts [format "%s %-5s %-7s worst slack %8.1f ps" $corner $check $side $worst]
+      if {$worst < 0} {
+        fail "$corner $check slack negative at the $side"
+      }
+    }
+  }
+}
+
 # Delays on every port: a port without one would drop out of the slack figures above.
 set port_errors [sta::check_timing_cmd 1 1 0 0 0 0 0]
 foreach error $port_errors {

@@ -20,3 +20,10 @@ export MACRO_PLACE_HALO = 2 2
 export ADDER_MAP_FILE =
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
+# The platform's list of cells the flow may not use, less the hold buffers HB1xp67 .. HB4xp67
+# (override: the platform sets its list after this file). Every input may change at the clock
+# edge, so each input path needs about the clock tree's insertion delay at the fast corner;
+# chains of BUFx2 give it at about a third of a hold buffer's delay per cell, and a layout with
+# the platform's list took 17,499 of them and its global route overflowed beside the pins.
+override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* I*xp*_ASAP7* M*xp*_ASAP7* \
+	N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7* SDF* ICG*

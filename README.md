@@ -70,8 +70,11 @@ make gate-x             # the synthesized netlist from unknown state (Icarus)
 - `make pnr`: the stock flow through floorplan, placement, clock tree, routing and finishing
   into `build/pnr/`, then `flow/pnr_check.tcl` on the result, which prints cells, area,
   utilization, unrouted nets, router DRC count, worst and total setup and hold slack at the WC
-  and BC corners, and fails on any unrouted net, DRC violation, negative slack, port without a
-  delay, or a result it cannot read. `PNR_CORES` sets the flow's threads.
+  and BC corners and, apart, the worst setup and hold slack of the paths from the inputs and to
+  the outputs, and fails on any unrouted net, DRC violation, negative slack, port without a
+  delay, or a result it cannot read. `PNR_CORES` sets the flow's threads. The constraints give
+  every port a maximum delay of 40 % of the cycle and a minimum of 0 ps, a driving cell and a
+  load (specification: overview, port timing).
 - `make gate-test`: `tb/gate/tb_gate.sv` runs one top-level test (default `full_rate`,
   `GATE_TEST=`) on the flow's synthesized netlist with the platform's standard-cell Verilog
   models and the project's model of the RAM macro, through the top-level bench's environment

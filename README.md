@@ -284,29 +284,37 @@ initial state; random mixes). Layout-flow synthesis by hand before placement (no
 
 ## Known issues
 
-- `make pnr` has not passed. The first layout run (the RTL as it was before the record feed,
-  the shared block writer and the register port; 77,393 cells after synthesis) went through
-  floorplan, placement, clock tree and global route: design area 13,277 um^2 at 45 %
-  utilization, no global-route overflow, worst setup slack +469 ps and hold slack +21.7 ps at
-  the WC corner after global route, setup +410 ps after the clock tree. Detailed routing was
-  stopped, unfinished, in its first iteration after 1 h 28 min on four threads, because it
-  would not have ended in the time available; no BC figure, no DRC count and no routed result
-  exist. The layout flow's synthesis of the current RTL gives 79,166 cells (the netlist of
-  `make gate-test`); `make synth-timing` on the RTL with the record feed but before the
-  register port gave 78,850 cells and +889 ps worst setup slack at the slow corner without
-  wires. The layout of the current RTL and the release 1.0 mark wait on a full `make pnr`
-  run.
-- `make gate-test` fails: on the synthesized netlist of the current RTL (79,166 cells) the
-  `full_rate` test stopped on the bench's cycle watchdog at 144,000 cycles without a further
-  line of output (the RTL run of the same test ends after about 27,000 cycles); not diagnosed
-  yet (a run takes about 45 minutes to build and 50 to simulate). `make gate-x` passes on the
-  same netlist.
+- `make pnr` has not passed. With the constraints' minimum port delays of 0 ps (an input may
+  change at the clock edge), every input path needs about the clock tree's insertion delay at
+  the BC corner (about 330 ps, plus the 50 ps uncertainty) of hold delay. Two layout runs of the
+  current RTL (78,439 cells after synthesis), on a copy of the tree: with the platform's cell
+  set, the clock-tree step's hold repair inserted 17,499 BUFx2 (105,508 cells, 47 %
+  utilization; after it, by placement-parasitic estimates, BC hold at the inputs +1.6 ps, WC
+  setup at the inputs +56.4 ps) and global route stopped on congestion (overflow 9,691, beside
+  the sample pins). With the hold buffers HB1xp67 .. HB4xp67 allowed (`flow/config.mk`), 7,383
+  hold buffers, design area 13,711 um^2 at 46 % utilization, global route without overflow,
+  and after it, by global-route parasitic estimates: worst setup slack +64.8 ps at WC (a path
+  from an input) and +845.3 ps at BC, worst hold slack +52.4 ps at WC and +0.05 ps at BC; at
+  the ports, BC hold +65.3 ps at the inputs and +279.0 ps at the outputs, WC setup +64.8 ps at
+  the inputs and +360.8 ps at the outputs. Detailed routing of that run had not ended when this
+  was written, so no routed result, DRC count or extracted-parasitic figure exists. The WC
+  setup margin at the inputs is small: the hold delay that the BC corner needs costs about four
+  times as much at WC. The layout-flow synthesis had refused the RTL since the datapath's
+  coefficient-mix check came in (a cross-hierarchy reference, now left out of synthesis). The
+  release 1.0 mark waits on a full `make pnr` run.
+- `make gate-test` fails: on a synthesized netlist of an earlier state of the RTL (79,166
+  cells) the `full_rate` test stopped on the bench's cycle watchdog at 144,000 cycles without a
+  further line of output (the RTL run of the same test ends after about 27,000 cycles); not
+  diagnosed yet (a run takes about 45 minutes to build and 50 to simulate), and not run on the
+  current netlist (78,439 cells). `make gate-x` passed on that earlier netlist.
 - CI time: `.ci/run` in a fresh clone (8 cores, empty HOME) took 11 minutes from the start to
   the end of lint, test (356 tests, 0 failed) and elab with the companion tops (target 10
   minutes); the longest single step is the build of the `tmr` bench (one generated C++ file of
   several minutes). In the same run coverage took 20 min 11 s and formal about 7 minutes, and the
   mutants 10 min 11 s; the whole `.ci/run` took 44 min 45 s, over the 30-minute target of the
-  six targets.
+  six targets. A later run in a fresh clone, beside a layout run on six threads, took 58 min
+  28 s in all, about 16 minutes to the end of elab (362 tests, 0 failed), coverage 26 min 16 s
+  and mutants 13 min 16 s; those times are not comparable with the targets.
 - Formal proofs not closed (checked in simulation by the units' concurrent assertions only):
   the command controller's bounded return to idle (neither PDR nor a bounded check reached the
   bound of 229 cycles) and the record merge's every-record-counted-once accounting (PDR closed

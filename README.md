@@ -306,7 +306,8 @@ initial state; random mixes). Layout-flow synthesis by hand before placement (no
   cells) the `full_rate` test stopped on the bench's cycle watchdog at 144,000 cycles without a
   further line of output (the RTL run of the same test ends after about 27,000 cycles); not
   diagnosed yet (a run takes about 45 minutes to build and 50 to simulate), and not run on the
-  current netlist (78,439 cells). `make gate-x` passed on that earlier netlist.
+  current netlist (78,439 cells). `make gate-x` passed on that earlier netlist and passes on
+  the current one.
 - CI time: `.ci/run` in a fresh clone (8 cores, empty HOME) took 11 minutes from the start to
   the end of lint, test (356 tests, 0 failed) and elab with the companion tops (target 10
   minutes); the longest single step is the build of the `tmr` bench (one generated C++ file of

@@ -296,8 +296,10 @@ initial state; random mixes). Layout-flow synthesis by hand before placement (no
   and after it, by global-route parasitic estimates: worst setup slack +64.8 ps at WC (a path
   from an input) and +845.3 ps at BC, worst hold slack +52.4 ps at WC and +0.05 ps at BC; at
   the ports, BC hold +65.3 ps at the inputs and +279.0 ps at the outputs, WC setup +64.8 ps at
-  the inputs and +360.8 ps at the outputs. Detailed routing of that run had not ended when this
-  was written, so no routed result, DRC count or extracted-parasitic figure exists. The WC
+  the inputs and +360.8 ps at the outputs. Its detailed routing does not fit the machine's
+  24 GB: on eight threads the router held 20.9 GB at 20 % of its first iteration, and on four
+  it held 21.8 GB at 60 % (6,658 violations open) and was stopped at 22.9 GB used, before the
+  machine ran out; no routed result, DRC count or extracted-parasitic figure exists. The WC
   setup margin at the inputs is small: the hold delay that the BC corner needs costs about four
   times as much at WC. The layout-flow synthesis had refused the RTL since the datapath's
   coefficient-mix check came in (a cross-hierarchy reference, now left out of synthesis). The

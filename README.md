@@ -189,9 +189,9 @@ the RTL, every file at or above 90 % of lines and branches but `cedar_reg_decode
 branches: one arm) and `cedar_tsync_edge_timing` (85.7 % of lines: one line), 81 of 81 cover
 points hit, in 20 min 11 s; a later `.ci/run`, with the cedar_tsync flush mend and its
 tests, gave 99.2 % of lines (714 of 720), 98.8 % of branches (941 of 952) and 81 of 81 cover
-points. `make formal`: 20 tasks (SPI master, channel datapath, staging FIFO, record merge, record feed, block writer, memory arbiter, command controller); the test
-plan's formal section lists each property, its mode and depth; every task PASS in about 7
-minutes. `make mutants` (in that `.ci/run`): 28 of 30 faults killed, m17 and m21 surviving as the
+points. `make formal`: 20 tasks (SPI master, channel datapath, staging FIFO, record merge,
+record feed, block writer, memory arbiter, command controller); the test plan's formal
+section lists each property, its mode and depth; every task PASS in about 7 minutes. `make mutants` (in that `.ci/run`): 28 of 30 faults killed, m17 and m21 surviving as the
 table's two waivers, in 10 min 11 s. In that run m24's row repeated m30's line by mistake; it
 now holds the next meaningful line of the draw (the table's header lists the lines passed
 over), and `make mutants` on the final table: 28 of 30 killed, m17 and m21
